@@ -2,112 +2,113 @@
 // lq_regmap.vh : APB register map, fields and reset values
 // ============================================================================
 
-localparam integer LQ_ADDR_W = 12;
-localparam integer LQ_DATA_W = 32;
+// verilog_format: off
+localparam integer LQ_ADDR_W             = 12;
+localparam integer LQ_DATA_W             = 32;
 
 // ---------------------------------------------------------------------------
 // Identification and control
 // ---------------------------------------------------------------------------
-localparam [11:0] LQ_REG_ID = 12'h000;
-localparam [11:0] LQ_REG_CONFIG = 12'h004;
-localparam [11:0] LQ_REG_CTRL = 12'h008;
-localparam [11:0] LQ_REG_CMD = 12'h00C;
-localparam [11:0] LQ_REG_IRQ_STATUS = 12'h010;
-localparam [11:0] LQ_REG_IRQ_ENABLE = 12'h014;
-localparam [11:0] LQ_REG_STATUS = 12'h018;
+localparam [11:0]  LQ_REG_ID             = 12'h000;
+localparam [11:0]  LQ_REG_CONFIG         = 12'h004;
+localparam [11:0]  LQ_REG_CTRL           = 12'h008;
+localparam [11:0]  LQ_REG_CMD            = 12'h00C;
+localparam [11:0]  LQ_REG_IRQ_STATUS     = 12'h010;
+localparam [11:0]  LQ_REG_IRQ_ENABLE     = 12'h014;
+localparam [11:0]  LQ_REG_STATUS         = 12'h018;
 
-localparam [31:0] LQ_ID_VALUE = 32'h4C51_4551;
-localparam integer LQ_VERSION_MAJOR = 1;
-localparam integer LQ_VERSION_MINOR = 0;
+localparam [31:0]  LQ_ID_VALUE           = 32'h4C51_4551;
+localparam integer LQ_VERSION_MAJOR      = 1;
+localparam integer LQ_VERSION_MINOR      = 0;
 
 // CONFIG fields
-localparam integer LQ_CONFIG_DFE = 0;
-localparam integer LQ_CONFIG_LANES_LSB = 8;
-localparam integer LQ_CONFIG_MINOR_LSB = 16;
-localparam integer LQ_CONFIG_MAJOR_LSB = 24;
+localparam integer LQ_CONFIG_DFE         = 0;
+localparam integer LQ_CONFIG_LANES_LSB   = 8;
+localparam integer LQ_CONFIG_MINOR_LSB   = 16;
+localparam integer LQ_CONFIG_MAJOR_LSB   = 24;
 
 // CTRL fields
-localparam integer LQ_CTRL_DP_RESET = 0;
+localparam integer LQ_CTRL_DP_RESET      = 0;
 
 // CMD fields, self-clearing
-localparam integer LQ_CMD_COMMIT = 0;
-localparam integer LQ_CMD_SAT_CLEAR = 1;
-localparam integer LQ_CMD_CAL_START = 2;
-localparam integer LQ_CMD_GATE_CLEAR = 3;
-localparam integer LQ_CMD_PRBS_CLEAR = 4;
-localparam integer LQ_CMD_SEQ_START = 5;
-localparam integer LQ_CMD_BUILT_MASK = 32'h0000_000F;
+localparam integer LQ_CMD_COMMIT         = 0;
+localparam integer LQ_CMD_SAT_CLEAR      = 1;
+localparam integer LQ_CMD_CAL_START      = 2;
+localparam integer LQ_CMD_GATE_CLEAR     = 3;
+localparam integer LQ_CMD_PRBS_CLEAR     = 4;
+localparam integer LQ_CMD_SEQ_START      = 5;
+localparam integer LQ_CMD_BUILT_MASK     = 32'h0000_000F;
 
 // IRQ_STATUS and IRQ_ENABLE fields
-localparam integer LQ_IRQ_LOS_SET = 0;
-localparam integer LQ_IRQ_LOS_CLEAR = 1;
-localparam integer LQ_IRQ_SAT = 2;
-localparam integer LQ_IRQ_CAL_DONE = 3;
-localparam integer LQ_IRQ_PHASE_RAIL = 4;
-localparam integer LQ_IRQ_SEQ_DONE = 5;
-localparam integer LQ_IRQ_PRBS_ERR = 6;
-localparam integer LQ_IRQ_N = 7;
-localparam [6:0] LQ_IRQ_BUILT_MASK = 7'h0F;
+localparam integer LQ_IRQ_LOS_SET        = 0;
+localparam integer LQ_IRQ_LOS_CLEAR      = 1;
+localparam integer LQ_IRQ_SAT            = 2;
+localparam integer LQ_IRQ_CAL_DONE       = 3;
+localparam integer LQ_IRQ_PHASE_RAIL     = 4;
+localparam integer LQ_IRQ_SEQ_DONE       = 5;
+localparam integer LQ_IRQ_PRBS_ERR       = 6;
+localparam integer LQ_IRQ_N              = 7;
+localparam [6:0]   LQ_IRQ_BUILT_MASK     = 7'h0F;
 
 // STATUS fields
-localparam integer LQ_STATUS_LOS = 0;
-localparam integer LQ_STATUS_CAL_BUSY = 1;
-localparam integer LQ_STATUS_DP_RESET = 2;
-localparam integer LQ_STATUS_PENDING = 3;
-localparam integer LQ_STATUS_TAG_LSB = 4;
-localparam integer LQ_STATUS_ADAPT_RUN = 6;
+localparam integer LQ_STATUS_LOS         = 0;
+localparam integer LQ_STATUS_CAL_BUSY    = 1;
+localparam integer LQ_STATUS_DP_RESET    = 2;
+localparam integer LQ_STATUS_PENDING     = 3;
+localparam integer LQ_STATUS_TAG_LSB     = 4;
+localparam integer LQ_STATUS_ADAPT_RUN   = 6;
 
 // ---------------------------------------------------------------------------
 // Ingress
 // ---------------------------------------------------------------------------
-localparam [11:0] LQ_REG_TRIM0 = 12'h040;
-localparam [11:0] LQ_REG_TRIM1 = 12'h044;
-localparam [11:0] LQ_REG_TRIM2 = 12'h048;
-localparam [11:0] LQ_REG_TRIM3 = 12'h04C;
-localparam [11:0] LQ_REG_SAT_COUNT = 12'h050;
-localparam [11:0] LQ_REG_LOS_LEVEL = 12'h054;
-localparam [11:0] LQ_REG_LOS_WINDOW = 12'h058;
-localparam [11:0] LQ_REG_LOS_ON = 12'h05C;
-localparam [11:0] LQ_REG_LOS_OFF = 12'h060;
-localparam [11:0] LQ_REG_CAL_WORDS = 12'h064;
-localparam [11:0] LQ_REG_CAL_SHIFT = 12'h068;
+localparam [11:0]  LQ_REG_TRIM0          = 12'h040;
+localparam [11:0]  LQ_REG_TRIM1          = 12'h044;
+localparam [11:0]  LQ_REG_TRIM2          = 12'h048;
+localparam [11:0]  LQ_REG_TRIM3          = 12'h04C;
+localparam [11:0]  LQ_REG_SAT_COUNT      = 12'h050;
+localparam [11:0]  LQ_REG_LOS_LEVEL      = 12'h054;
+localparam [11:0]  LQ_REG_LOS_WINDOW     = 12'h058;
+localparam [11:0]  LQ_REG_LOS_ON         = 12'h05C;
+localparam [11:0]  LQ_REG_LOS_OFF        = 12'h060;
+localparam [11:0]  LQ_REG_CAL_WORDS      = 12'h064;
+localparam [11:0]  LQ_REG_CAL_SHIFT      = 12'h068;
 
-localparam integer LQ_LOS_LEVEL_W = 6;
-localparam integer LQ_LOS_WINDOW_W = 16;
-localparam integer LQ_LOS_COUNT_W = 24;
-localparam integer LQ_CAL_WORDS_W = 24;
-localparam integer LQ_CAL_SHIFT_W = 4;
-localparam integer LQ_CAL_SHIFT_MAX = 14;
+localparam integer LQ_LOS_LEVEL_W        = 6;
+localparam integer LQ_LOS_WINDOW_W       = 16;
+localparam integer LQ_LOS_COUNT_W        = 24;
+localparam integer LQ_CAL_WORDS_W        = 24;
+localparam integer LQ_CAL_SHIFT_W        = 4;
+localparam integer LQ_CAL_SHIFT_MAX      = 14;
 
-localparam integer LQ_LOS_LEVEL_RESET = 8;
-localparam integer LQ_LOS_WINDOW_RESET = 64;
-localparam integer LQ_LOS_ON_PER_LANE = 4;
-localparam integer LQ_LOS_OFF_PER_LANE = 16;
-localparam integer LQ_CAL_WORDS_RESET = 4096;
-localparam integer LQ_CAL_SHIFT_RESET = 6;
+localparam integer LQ_LOS_LEVEL_RESET    = 8;
+localparam integer LQ_LOS_WINDOW_RESET   = 64;
+localparam integer LQ_LOS_ON_PER_LANE    = 4;
+localparam integer LQ_LOS_OFF_PER_LANE   = 16;
+localparam integer LQ_CAL_WORDS_RESET    = 4096;
+localparam integer LQ_CAL_SHIFT_RESET    = 6;
 
 // ---------------------------------------------------------------------------
 // Coefficient sets
 // ---------------------------------------------------------------------------
-localparam [11:0] LQ_REG_SHADOW_C0 = 12'h100;
-localparam [11:0] LQ_REG_SHADOW_H1 = 12'h140;
-localparam [11:0] LQ_REG_SHADOW_T0 = 12'h144;
-localparam [11:0] LQ_REG_MAIN_POS = 12'h150;
-localparam [11:0] LQ_REG_GATE_THRESH = 12'h154;
-localparam [11:0] LQ_REG_GATE_CTRL = 12'h158;
-localparam [11:0] LQ_REG_THRESH_INIT0 = 12'h15C;
-localparam [11:0] LQ_REG_ACTIVE_C0 = 12'h180;
-localparam [11:0] LQ_REG_ACTIVE_H1 = 12'h1C0;
-localparam [11:0] LQ_REG_ACTIVE_T0 = 12'h1C4;
-localparam [11:0] LQ_REG_ACTIVE_GATED = 12'h1D0;
-localparam [11:0] LQ_REG_SHADOW_GATED = 12'h1D4;
-localparam [11:0] LQ_REG_COMMIT_COUNT = 12'h1D8;
+localparam [11:0]  LQ_REG_SHADOW_C0      = 12'h100;
+localparam [11:0]  LQ_REG_SHADOW_H1      = 12'h140;
+localparam [11:0]  LQ_REG_SHADOW_T0      = 12'h144;
+localparam [11:0]  LQ_REG_MAIN_POS       = 12'h150;
+localparam [11:0]  LQ_REG_GATE_THRESH    = 12'h154;
+localparam [11:0]  LQ_REG_GATE_CTRL      = 12'h158;
+localparam [11:0]  LQ_REG_THRESH_INIT0   = 12'h15C;
+localparam [11:0]  LQ_REG_ACTIVE_C0      = 12'h180;
+localparam [11:0]  LQ_REG_ACTIVE_H1      = 12'h1C0;
+localparam [11:0]  LQ_REG_ACTIVE_T0      = 12'h1C4;
+localparam [11:0]  LQ_REG_ACTIVE_GATED   = 12'h1D0;
+localparam [11:0]  LQ_REG_SHADOW_GATED   = 12'h1D4;
+localparam [11:0]  LQ_REG_COMMIT_COUNT   = 12'h1D8;
 
-localparam integer LQ_GATE_THRESH_W = 8;
-localparam integer LQ_GATE_CTRL_EN = 0;
+localparam integer LQ_GATE_THRESH_W      = 8;
+localparam integer LQ_GATE_CTRL_EN       = 0;
 
-localparam integer LQ_MAIN_POS_RESET = 2;
-localparam integer LQ_GATE_THRESH_RESET = 4;
+localparam integer LQ_MAIN_POS_RESET     = 2;
+localparam integer LQ_GATE_THRESH_RESET  = 4;
 localparam integer LQ_THRESH_INIT0_RESET = -256;
 localparam integer LQ_THRESH_INIT1_RESET = 0;
 localparam integer LQ_THRESH_INIT2_RESET = 256;
@@ -115,49 +116,50 @@ localparam integer LQ_THRESH_INIT2_RESET = 256;
 // ---------------------------------------------------------------------------
 // Adaptation (answers PSLVERR until built)
 // ---------------------------------------------------------------------------
-localparam [11:0] LQ_REG_ADAPT_CTRL = 12'h200;
-localparam [11:0] LQ_REG_STEP_ACQ = 12'h204;
-localparam [11:0] LQ_REG_STEP_TRK = 12'h208;
-localparam [11:0] LQ_REG_COMMIT_INTVL = 12'h20C;
-localparam [11:0] LQ_REG_LEVEL_INIT0 = 12'h210;
-localparam [11:0] LQ_REG_LEVEL0 = 12'h220;
-localparam [11:0] LQ_REG_GATE_PERIOD = 12'h230;
-localparam [11:0] LQ_REG_GATE_LENGTH = 12'h234;
-localparam [11:0] LQ_REG_UPDATE_COUNT = 12'h238;
+localparam [11:0]  LQ_REG_ADAPT_CTRL     = 12'h200;
+localparam [11:0]  LQ_REG_STEP_ACQ       = 12'h204;
+localparam [11:0]  LQ_REG_STEP_TRK       = 12'h208;
+localparam [11:0]  LQ_REG_COMMIT_INTVL   = 12'h20C;
+localparam [11:0]  LQ_REG_LEVEL_INIT0    = 12'h210;
+localparam [11:0]  LQ_REG_LEVEL0         = 12'h220;
+localparam [11:0]  LQ_REG_GATE_PERIOD    = 12'h230;
+localparam [11:0]  LQ_REG_GATE_LENGTH    = 12'h234;
+localparam [11:0]  LQ_REG_UPDATE_COUNT   = 12'h238;
 
-localparam integer LQ_LEVEL_INIT0_RESET = -384;
-localparam integer LQ_LEVEL_INIT1_RESET = -128;
-localparam integer LQ_LEVEL_INIT2_RESET = 128;
-localparam integer LQ_LEVEL_INIT3_RESET = 384;
+localparam integer LQ_LEVEL_INIT0_RESET  = -384;
+localparam integer LQ_LEVEL_INIT1_RESET  = -128;
+localparam integer LQ_LEVEL_INIT2_RESET  = 128;
+localparam integer LQ_LEVEL_INIT3_RESET  = 384;
 
 // ---------------------------------------------------------------------------
 // Timing recovery (answers PSLVERR until built)
 // ---------------------------------------------------------------------------
-localparam [11:0] LQ_REG_TIMING_CTRL = 12'h280;
-localparam [11:0] LQ_REG_TIMING_GAIN = 12'h284;
-localparam [11:0] LQ_REG_PHASE_STEP = 12'h288;
-localparam [11:0] LQ_REG_PHASE_CODE = 12'h28C;
-localparam [11:0] LQ_REG_TIMING_STATUS = 12'h290;
+localparam [11:0]  LQ_REG_TIMING_CTRL    = 12'h280;
+localparam [11:0]  LQ_REG_TIMING_GAIN    = 12'h284;
+localparam [11:0]  LQ_REG_PHASE_STEP     = 12'h288;
+localparam [11:0]  LQ_REG_PHASE_CODE     = 12'h28C;
+localparam [11:0]  LQ_REG_TIMING_STATUS  = 12'h290;
 
 // ---------------------------------------------------------------------------
 // Monitor (answers PSLVERR until built)
 // ---------------------------------------------------------------------------
-localparam [11:0] LQ_REG_MON_CTRL = 12'h300;
-localparam [11:0] LQ_REG_MON_WINDOW = 12'h304;
-localparam [11:0] LQ_REG_ERRPOW0_LO = 12'h308;
-localparam [11:0] LQ_REG_ERRCNT0 = 12'h328;
-localparam [11:0] LQ_REG_PRBS_CTRL = 12'h340;
-localparam [11:0] LQ_REG_PRBS_STATUS = 12'h344;
-localparam [11:0] LQ_REG_PRBS_ERR_LO = 12'h348;
-localparam [11:0] LQ_REG_PRBS_ERR_HI = 12'h34C;
-localparam [11:0] LQ_REG_HIST0 = 12'h400;
+localparam [11:0]  LQ_REG_MON_CTRL       = 12'h300;
+localparam [11:0]  LQ_REG_MON_WINDOW     = 12'h304;
+localparam [11:0]  LQ_REG_ERRPOW0_LO     = 12'h308;
+localparam [11:0]  LQ_REG_ERRCNT0        = 12'h328;
+localparam [11:0]  LQ_REG_PRBS_CTRL      = 12'h340;
+localparam [11:0]  LQ_REG_PRBS_STATUS    = 12'h344;
+localparam [11:0]  LQ_REG_PRBS_ERR_LO    = 12'h348;
+localparam [11:0]  LQ_REG_PRBS_ERR_HI    = 12'h34C;
+localparam [11:0]  LQ_REG_HIST0          = 12'h400;
 
 // ---------------------------------------------------------------------------
 // Sequencer (answers PSLVERR until built)
 // ---------------------------------------------------------------------------
-localparam [11:0] LQ_REG_SEQ_CTRL = 12'h380;
-localparam [11:0] LQ_REG_SEQ_STATE = 12'h384;
-localparam [11:0] LQ_REG_SEQ_LEN_OFFSET = 12'h388;
-localparam [11:0] LQ_REG_SEQ_LEN_TIMING = 12'h38C;
-localparam [11:0] LQ_REG_SEQ_LEN_FFE = 12'h390;
-localparam [11:0] LQ_REG_SEQ_LEN_DFE = 12'h394;
+localparam [11:0]  LQ_REG_SEQ_CTRL       = 12'h380;
+localparam [11:0]  LQ_REG_SEQ_STATE      = 12'h384;
+localparam [11:0]  LQ_REG_SEQ_LEN_OFFSET = 12'h388;
+localparam [11:0]  LQ_REG_SEQ_LEN_TIMING = 12'h38C;
+localparam [11:0]  LQ_REG_SEQ_LEN_FFE    = 12'h390;
+localparam [11:0]  LQ_REG_SEQ_LEN_DFE    = 12'h394;
+// verilog_format: on
