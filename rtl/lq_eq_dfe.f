@@ -1,0 +1,21 @@
++incdir+rtl/include
+rtl/lq_coef.v
+rtl/lq_dfe.v
+rtl/lq_dfe_compose.v
+rtl/lq_dfe_map.v
+rtl/lq_dfe_prefix.v
+rtl/lq_ffe.v
+rtl/lq_ffe_booth_enc.v
+rtl/lq_ffe_booth_pp.v
+rtl/lq_ffe_csa_tree.v
+rtl/lq_ffe_group.v
+rtl/lq_ingress.v
+rtl/lq_ingress_cal.v
+rtl/lq_ingress_count.v
+rtl/lq_ingress_los.v
+rtl/lq_out.v
+rtl/lq_slicer.v
+rtl/lq_reset_sync.v
+rtl/lq_regs.v
+rtl/lq_core.v
+rtl/lq_eq_dfe.v
