@@ -1,0 +1,285 @@
+===================
+ Lorca-EQ design
+===================
+
+1. Overview
+===========
+
+Lorca-EQ is a parallel PAM4 receive equalizer for one 53.125 GBd IM/DD
+optical lane. One clock of 332.03 MHz carries one word of 160 symbols, so
+every unit processes a whole word in each cycle and the datapath never stalls.
+Samples arrive as 7-bit ADC codes and leave as 2-bit Gray-coded symbols.
+
+Two variants are built from one core module (``lq_core``) with the parameter
+``DFE``. ``lq_eq_ffe`` contains a 15-tap feed-forward equalizer (FFE) and a
+three-threshold slicer, for 500 m reach at the lowest power. ``lq_eq_dfe``
+replaces the slicer with a one-tap look-ahead decision-feedback equalizer
+(DFE), for 2 km. The number of lanes is the parameter ``LANES`` (160 shipped,
+20 for place and route), which must be a multiple of 10 and at least 20.
+
+The datapath is a straight pipeline of ingress, polyphase FFE, decision stage
+and output mapping. The coefficient-set unit feeds the FFE and the decision
+stage with one active set per word, and the register file connects all of them
+to the APB3 port, which runs on the datapath clock.
+
+.. code-block:: text
+
+                 +------------+    +----------+    +--------------+    +--------+
+   adc_valid --->| lq_ingress |--->|  lq_ffe  |--->|  lq_slicer   |--->| lq_out |---> dec_valid
+   adc_data  --->|   I1, I2   |    |    F1    |    |  S1 (FFE)    |    |   O1   |---> dec_data
+                 |  trim, LOS |    | 15 taps  |    |   or lq_dfe  |    |  Gray  |
+                 +------------+    +----------+    | D1-D4 (DFE)  |    +--------+
+                   |     ^              ^          +--------------+
+           los <---+     | trims        | active set     ^
+                   |     |         +----------+          | set bundle travels
+                   |     |         | lq_coef  |----------+ with each word
+                   |     |         +----------+
+                   v     |              ^ shadow writes, commit
+                 +----------------------------------+
+   APB3 <------->|   lq_regs: registers, IRQ        |---> irq
+                 +----------------------------------+
+
+The following table lists the units. Adaptation, timing recovery, the monitor
+and the bring-up sequencer belong to the design but are not built yet (see
+`Known issues <known_issues.rst>`__).
+
+==============  ==================  ===============================================
+Unit            Module              Function
+==============  ==================  ===============================================
+Ingress         ``lq_ingress``      input register, offset trim and calibration,
+                                    saturation count, loss of signal
+FFE             ``lq_ffe``          15-tap polyphase FFE with gated operands
+Coefficients    ``lq_coef``         shadow and active sets, commit, tags, gating
+Slicer          ``lq_slicer``       PAM4 slicer (``lq_eq_ffe``)
+DFE             ``lq_dfe``          look-ahead DFE with carry (``lq_eq_dfe``)
+Output          ``lq_out``          Gray map and output register
+Registers       ``lq_regs``         APB3 slave, register file, interrupts
+Reset           ``lq_reset_sync``   two-flop reset synchronizer
+Core, tops      ``lq_core``,        unit instances, reset tree, variant wrappers
+                ``lq_eq_ffe``,
+                ``lq_eq_dfe``
+==============  ==================  ===============================================
+
+2. Number formats
+=================
+
+Every number that crosses a unit boundary has the format given in the
+following table. The constants are defined in ``rtl/include/lq_defs.vh``.
+
+====================  ============================================================
+Quantity              Format
+====================  ============================================================
+ADC sample            7-bit two's complement, -64 to +63 (both ends full scale)
+Offset trim           7-bit signed per sub-ADC, in ADC LSBs
+Trimmed sample x      sat7(raw - trim), -64 to +63
+FFE coefficient c     9-bit signed, 7 fractional bits, unity 128
+FFE output z          10-bit signed, 1/8 ADC LSB, -512 to +511
+DFE tap h1            9-bit signed, z LSBs per unit symbol
+Thresholds T0 to T2   10-bit signed, z LSBs
+Adjusted thresholds   12-bit signed, exact
+Decision              2-bit level index, 0 is the lowest level
+Output symbol         Gray code, levels 0 to 3 map to 00, 01, 11, 10
+Set tag               2-bit, commit count modulo 4
+====================  ============================================================
+
+Lane n of a word is the n-th symbol in time, so lane 0 is the earliest. The
+sample of lane n is ``adc_data[7n+6:7n]`` and its symbol is
+``dec_data[2n+1:2n]``, with bit 2n+1 sent first.
+
+The stream index k counts the samples of valid words from the first valid word
+after a datapath reset. The samples come from 16 interleaved sub-ADCs, and the
+sample with index k belongs to sub-ADC k mod 16. With 160 lanes that is lane
+n mod 16. For other lane counts an interleave phase counter, advanced by
+LANES mod 16 on every valid word, supplies the sub-ADC of lane 0.
+
+3. Pipeline and latency
+=======================
+
+Each stage in the following table is one register stage. Every stage has a
+valid bit that is updated in every cycle, and its data registers load only
+when the upstream valid bit is 1. There are no stalls and no backpressure.
+
+=======  ================  ========================================================
+Stage    Unit              Work
+=======  ================  ========================================================
+I1       ``lq_ingress``    input register
+I2       ``lq_ingress``    trim, saturate, full-scale flags
+F1       ``lq_ffe``        gated operands, whole tree, round, saturate to z,
+                           history update
+S1       ``lq_slicer``     level index per lane (``lq_eq_ffe``)
+D1       ``lq_dfe``        12 comparisons per lane, one 4-entry map per lane
+D2, D3   ``lq_dfe``        prefix composition of the maps
+D4       ``lq_dfe``        resolve with the carry, update the carry
+O1       ``lq_out``        Gray map, output register
+=======  ================  ========================================================
+
+The latency of each variant, from the cycle a word is on the ADC port to the
+cycle its decisions are on the output port, is given in the following table.
+The last P symbols of a word need pre-cursor samples of the next word and so
+leave one word later. The second column counts that extra cycle on a
+continuous stream.
+
+=============  ===============  ====================  ===================
+Variant        Port to port     With the P-symbol     Limit of the
+               (cycles)         tail (cycles)         specification
+=============  ===============  ====================  ===================
+``lq_eq_ffe``  5                6                     10
+``lq_eq_dfe``  8                9                     16
+=============  ===============  ====================  ===================
+
+These figures are one cycle shorter than those planned in the Lorca-EQ
+Architecture, section 3 (7 and 10), because the FFE no longer has operand
+registers and its final adder sits in F1 (`Design review
+<design_review.rst>`__, case S4).
+
+4. Units
+========
+
+4.1 Ingress
+-----------
+
+I1 registers ``adc_valid`` and ``adc_data``. I2 subtracts the trim of each
+sample's sub-ADC, saturates the result to 7 bits and flags every raw code of
+-64 or +63. The saturation counter adds the number of flagged samples of every
+valid word and saturates at 2^32 - 1. The count of up to LANES flags is a
+pipelined adder tree, so the counter trails the stream by a few cycles.
+
+Loss of signal is judged over windows of ``LOS_WINDOW`` valid words. In each
+window the unit counts the trimmed samples whose magnitude reaches
+``LOS_LEVEL``. At the end of a window, ``los`` falls if the count is at least
+``LOS_OFF`` and rises if it is below ``LOS_ON``. The two thresholds give
+hysteresis. After a datapath reset ``los`` is 1.
+
+The offset calibration engine runs for ``CAL_WORDS`` valid words. It keeps a
+16-bit signed accumulator per sub-ADC that adds the sign of every trimmed
+sample of that sub-ADC. When an accumulator reaches plus or minus
+2^CAL_SHIFT, the trim moves by one LSB in the direction that removes the offset
+and the accumulator is cleared. A sub-ADC offset of d LSBs is therefore
+removed to within one LSB.
+
+4.2 Polyphase FFE
+-----------------
+
+The FFE is the polyphase form of a serial 15-tap equalizer given by Efinger
+and Speidel, "A Parallel Equalizer for High-Speed Electronic Dispersion
+Compensation", section "Parallel Equalizer Architecture", for M = LANES
+streams. Because M is larger than the number of taps, output lane n takes tap
+i from lane n - i of the current word or, where n < i, from the previous
+word. The previous word's last 14 trimmed samples are kept in a 98-bit
+history register, which is the delay line carried across clock boundaries. It
+loads only on valid words and is cleared by the datapath reset.
+
+Lane n forms S_n = sum of c_i * x[n + 14 - i] over the taps i = 0 to 14,
+where x[0] to x[13] are the history and x[14 + n] is lane n of the current
+word, and z_n = sat10((S_n + 8) >>> 4). The main tap is c_P, so the taps
+0 to P - 1 are pre-cursors. P is 1 to 4.
+
+Each coefficient is recoded once into five radix-4 Booth digits, and the
+recoded digits are shared by all lanes. Every lane builds the partial products
+of its 15 taps, compresses them in one carry-save tree, adds the final pair,
+rounds half up and saturates. The whole computation is one stage that ends in
+the 10-bit z register of the lane. Each (lane, tap) sample operand passes an
+AND gate that forces it to zero while the tap is gated, so a gated tap's
+partial products and its part of the tree stop toggling.
+
+4.3 Slicer
+----------
+
+In ``lq_eq_ffe`` the slicer registers, for each lane, the level index equal to
+the number of thresholds T_j (j = 0 to 2) with z >= T_j. It uses the
+thresholds of the word's own coefficient set.
+
+4.4 Look-ahead DFE
+------------------
+
+The DFE of ``lq_eq_dfe`` uses the look-ahead form with multiplexer selection
+of the same reference. For lane n the decision depends on the previous
+decision s through the adjusted thresholds adj[s][j] = T_j + h1 * A[s], with
+A = {-3, -1, +1, +3}. The 12 adjusted thresholds are computed once per
+coefficient set, not per lane.
+
+At D1 each lane compares z with the 12 adjusted thresholds and registers a
+map f_n of four 2-bit entries, where f_n(s) is the number of j with
+z >= adj[s][j]. D2 and D3 form the prefix compositions
+f_n o f_(n-1) o ... o f_0 in a parallel-prefix network with at most four
+levels per stage. Each composition step is a 4:1 multiplexer per entry. At
+D4 every lane resolves its decision from the carry, which is the last lane's
+decision of the previous valid word, and the carry is updated. The carry loop
+is one 4:1 multiplexer of 2 bits, so it closes in one cycle at any lane count.
+The carry is 0 after a datapath reset.
+
+The DFE also forms the corrected sample y_hat = z - h1 * A[previous decision]
+for ten rotating lanes and one monitor lane, for adaptation and the monitor.
+Only those lanes' z values travel from D1 to D4.
+
+4.5 Output
+----------
+
+O1 maps each level index to its Gray code and registers ``dec_valid`` and
+``dec_data``.
+
+5. Coefficient sets and commit
+==============================
+
+A coefficient set contains the 15 FFE coefficients, 15 gate flags, h1
+(``lq_eq_dfe`` only), the thresholds T0 to T2 and the 12 adjusted thresholds
+derived from them. Software writes the shadow set over APB. The active set is
+the set used by the datapath, and it changes only by a commit.
+
+After every datapath reset the cold start is loaded into both sets: the main
+tap at unity at the position P given by ``MAIN_POS``, all other
+coefficients and h1 at zero, the thresholds from ``THRESH_INIT0`` to
+``THRESH_INIT2``, and no tap gated. P is latched at that point, so a later
+write to ``MAIN_POS`` applies at the next cold start.
+
+A commit is requested by software (``CMD.COMMIT``) and attached to one valid
+word. At acceptance the gate flags are evaluated from the shadow set. When
+gating is enabled, a non-main tap whose shadow coefficient magnitude is below
+``GATE_THRESH``, or that is already gated in the shadow set, is gated. The
+pending set is the shadow set with gated coefficients forced to zero. It is
+applied to the first valid word that is on the ADC port in the access cycle of
+the command or later, and to every word after it. Shadow writes and further
+commits are refused while a commit is pending, so the applied set is exactly
+the shadow set at acceptance. Loss of signal does not block a software
+commit.
+
+Each word carries the 2-bit tag of its set from F1 on, and each stage keeps
+its own copy of the set fields it reads, with their tag. Every lane of a stage
+therefore switches set on the same clock edge, and commits may come on
+consecutive words. Bound assertions check at every stage that reads a set
+field that the field's tag equals the word's tag, so no output word mixes two
+sets. The exact rules are given in `Interface <interface.rst>`__.
+
+6. Power
+========
+
+The design saves power in tracking by stopping activity rather than by
+clock gating in RTL. Register enables are written in the RTL, and clock
+gating is left to synthesis.
+
+- A gated tap's operands are forced to zero ahead of the tree, so its partial
+  products and compressors hold still.
+- The FFE keeps about 10 register bits per lane (z) plus the 98-bit
+  history, because it has no operand or partial-sum registers. Gated taps thus
+  reduce the FFE's combinational activity, and its few register bits toggle
+  only with z.
+- Adaptation is planned to update on every 64th valid word in tracking and
+  to load its registers only on update words.
+
+The specification's toggle target (tracking at most 60 % of acquisition in the
+FFE and adaptation units) needs adaptation and is not measured yet.
+
+7. Implementation
+=================
+
+The block has one clock. The reference flow targets ASAP7 at 332.03 MHz
+(3.012 ns), the symbol rate divided by 160. The critical stage is F1, in which
+the tree, final adder, rounding and saturation share one cycle behind the
+fanout of the shared Booth digits to all lanes. The coefficient bus is a clean
+register so that synthesis can buffer or replicate it.
+
+Synthesis runs at LANES = 160. Place and route runs at the reduced size
+LANES = 20 from the same configuration and constraints. Neither has been run
+yet. The design contains no RAM macro and no clock gate cell. The
+asynchronous reset is released through ``lq_reset_sync``, the only
+synchronizer.

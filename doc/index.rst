@@ -1,0 +1,36 @@
+==========
+ Lorca-EQ
+==========
+
+Lorca-EQ is a parallel PAM4 receive equalizer for one 53.125 GBd IM/DD
+optical lane. It takes 160 seven-bit ADC samples per clock at 332.03 MHz and
+returns 160 Gray-coded PAM4 symbols per clock. ``lq_eq_ffe`` contains a 15-tap
+feed-forward equalizer and a slicer, and ``lq_eq_dfe`` adds a one-tap
+look-ahead decision-feedback equalizer. Both are written in Verilog-2005 from
+one source and have an APB3 register port.
+
+1. Documents
+============
+
+The datasheet is made of the documents in the following table.
+
+======================================  ============================================
+Document                                Contents
+======================================  ============================================
+`Design <design.rst>`__                 architecture, number formats, pipeline,
+                                        units, coefficient sets, power
+`Interface <interface.rst>`__           ports, stream and APB timing, resets,
+                                        register map and behaviour
+`Channel model <channel.rst>`__         channel and PHY model, serial equalizer,
+                                        fixed-coefficient runs
+`Verification <verification.rst>`__     models, harness, tests, proof
+`Design review <design_review.rst>`__   review findings and their coverage
+`Known issues <known_issues.rst>`__     features not built yet, open failures
+======================================  ============================================
+
+2. Reference
+============
+
+The polyphase FFE and the look-ahead DFE follow Efinger and Speidel, "A
+Parallel Equalizer for High-Speed Electronic Dispersion Compensation",
+section "Parallel Equalizer Architecture".

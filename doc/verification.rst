@@ -1,0 +1,210 @@
+=================
+ Verification
+=================
+
+1. Approach
+===========
+
+The block is checked against a transaction-level model written from the
+specification (`Interface <interface.rst>`__) by engineers who did not read
+the RTL. Expected values come from that model or from an independent
+computation in the test, never from the design. Where the model and the RTL
+disagree, the specification decides which one is fixed. Every test program
+runs on fixed seeds and ends with the line ``N passed, N failed``, and a check
+that cannot run counts as failed.
+
+The correctness of the datapath rests on three invariants, each checked by the
+means given in the following table.
+
+=============================================  =====================================
+Invariant                                      Checked by
+=============================================  =====================================
+With adaptation frozen, every lane equals the  top-level test against a serial
+serial convolution with the same coefficients  convolution written in the test, and
+                                               the FFE unit testbench
+The prefix DFE equals the serial decision      proof at 8 lanes, DFE unit testbench,
+recursion                                      bound checker
+No output word mixes two coefficient sets      tag assertions at every stage that
+                                               reads a set field, commit tests
+=============================================  =====================================
+
+2. Models
+=========
+
+The transaction-level model (``dv/model``) is bit-exact. It holds the trims
+with the interleave phase, the FFE with its history, the slicer or the serial
+DFE recursion with its carry, the Gray map, the coefficient sets with cold
+start, commit acceptance and gate evaluation, the register file with access
+types and ``pslverr`` rules, the interrupts, the loss-of-signal windows, the
+saturation count and both resets. Calibration is modelled as an algorithm,
+and its tests check the result within one LSB, because the delay of a trim
+update is not specified.
+
+The serial equalizer (``dv/channel``) is a double-precision LMS equalizer that
+follows equation (1) of Efinger and Speidel, "A Parallel Equalizer for
+High-Speed Electronic Dispersion Compensation", section "Conventional Serial
+Equalizer Architecture". It is the theory check for the channel runs and sets
+the noise level of each channel. The channel model is described in
+`Channel model <channel.rst>`__.
+
+3. Harness
+==========
+
+The harness (``dv/tb/lq_harness.h``) drives the Verilated top. In every cycle
+it calls an ADC source, which returns ``adc_valid`` and the samples, and an
+output sink. The APB driver runs the setup and access phases and waits on
+``pready`` while the stream keeps running, and it records the cycle of each
+access phase, so a test can align a commit with the stream. Each top is built
+with assertions enabled and the bound checkers of ``rtl/lq_sva.f``, for
+``lq_eq_ffe`` and ``lq_eq_dfe`` at 160 and 20 lanes. Runs start from a random
+initial state, so no test depends on a value that reset does not set.
+
+4. Assertions
+=============
+
+The bound SystemVerilog checkers in ``rtl/sva`` are listed in the following
+table. They are compiled into every top-level test build.
+
+======================  ==================  ========================================
+Checker                 Bound to            Checks
+======================  ==================  ========================================
+``lq_apb_sva``          ``lq_regs``         ``pready`` low exactly during reset,
+                                            ``pslverr`` only in an access cycle,
+                                            one-cycle strobes on accepted writes
+``lq_stream_sva``       ``lq_core``         one output word per input word at the
+                                            fixed latency, nothing during reset
+``lq_tag_sva``          ``lq_ffe``,         set tag equals word tag, tag steps by
+                        ``lq_slicer``,      0 or 1
+                        ``lq_dfe``
+``lq_coef_sva``         ``lq_coef``         active set changes only with a word,
+                                            every accepted commit applied once
+``lq_ingress_sva``      ``lq_ingress``      valid pipeline, ``los`` changes only with
+                                            its interrupt, saturation count and
+                                            calibration run control
+``lq_dfe_sva``          ``lq_dfe``          decisions and carry against the serial
+                                            recursion, as in the proof
+======================  ==================  ========================================
+
+5. Unit testbenches and proof
+=============================
+
+The FFE and the DFE have unit testbenches of their own, because they are the
+hardest units. Each compares the unit with an independent computation written
+in the testbench, at 160 and 20 lanes (and 8 for the DFE), with random data,
+valid gaps and reset under traffic. The FFE testbench adds full-scale samples
+with extreme coefficients, so that both the sum and z saturate, random gate
+patterns and a check that gated operands do not toggle. The DFE testbench adds
+a decision flip in the last lane that changes the carry on every word.
+
+The proof (``dv/formal/dfe``) shows with SymbiYosys at 8 lanes that the
+decisions and the corrected samples of ``lq_dfe`` equal the serial decision
+recursion carried across words. The inputs are free: z values, adjusted
+thresholds and h1 change on every word, with arbitrary valid gaps and reset.
+It runs as a k-induction proof of depth 8 and as a bounded check of 24 cycles.
+
+6. Tests
+========
+
+The top-level tests (``dv/tb``) are listed in the following table. Each runs
+on ``lq_eq_ffe`` and ``lq_eq_dfe`` at 160 and 20 lanes unless it applies to
+one variant only, and each compares every output word with the model.
+
+==========================  ========  ========================================================
+Test                        Variant   Covers
+==========================  ========  ========================================================
+``register_reset_values``   both      reset value of every built register, ``CONFIG`` per
+                                      variant and lane count
+``register_access``         both      read-back masks and sign extension, value rules,
+                                      read-only registers, every word address against the
+                                      map, units not built, h1 registers in ``lq_eq_ffe``
+``dp_reset_refusals``       both      datapath-owned writes and commands refused during the
+                                      soft reset, register file still writable,
+                                      ``STATUS.DP_RESET``
+``irq_set_against_clear``   both      write one to clear before, in and after the event cycle,
+                                      set wins, ``irq`` pin
+``los_timing``              both      loss-of-signal windows and hysteresis, ``los`` in cycle
+                                      t + 5, ``LOS_SET`` and ``LOS_CLEAR``
+``calibration``             both      trims within 1 of injected offsets, ``CAL_BUSY``,
+                                      ``CAL_DONE``, ``TRIM`` and ``CAL_START`` refused while
+                                      busy
+``hard_reset_traffic``      both      ``rst_n`` under traffic, an access waiting on
+                                      ``pready``, an access in the first cycle after release
+``soft_reset_traffic``      both      soft reset under traffic, accesses in the last reset
+                                      cycle and the first cycle after
+``random_init``             both      traffic from a random initial state on three seeds
+``traffic_random``          both      random samples, trims, P, coefficient sets and valid
+                                      gaps, bit-exact against the model
+``main_pos_all``            both      P = 1 to 4 through the cold start
+``full_scale_extreme``      both      full-scale codes on every tap with extreme coefficients,
+                                      z at both rails
+``valid_gaps_tail``         both      sparse valid words and single words far apart, the
+                                      P-symbol tail
+``commit_consecutive``      both      a commit on every word with random coefficients,
+                                      thresholds and h1, tag assertions
+``commit_pending_refusal``  both      shadow writes and commits refused while pending, the
+                                      applied set
+``commit_during_los``       both      software commits applied while ``los`` is 1
+``commit_los_rising``       both      a software commit in the cycle ``los`` rises
+``tap_gating``              both      gate evaluation at the threshold, main tap never gated,
+                                      ``GATE_CLEAR``
+``trim_full_scale``         both      trims at both rails, full-scale codes, ``SAT_COUNT``,
+                                      ``SAT_CLEAR``, ``SAT`` interrupt
+``dfe_carry_flip``          DFE       a decision flip in the last lane that changes the carry
+``serial_invariant``        both      every lane against a serial convolution and slicer or
+                                      recursion written in the test
+``latency``                 both      latency on continuous and gapped streams with the
+                                      P-symbol tail, printed
+==========================  ========  ========================================================
+
+The unit testbenches run the scenarios in the following table, each on a
+fixed list of seeds.
+
+================  ================================================================
+Testbench         Scenarios
+================  ================================================================
+``dv/unit/ffe``   random, unity, extreme, gating, gaps, reset, mixed
+``dv/unit/dfe``   realistic and arbitrary sets, carry cycling, last-lane flip, reset
+================  ================================================================
+
+7. Cover points
+===============
+
+The following cover points must each be reached by the test named beside
+them. Until the coverage target is built they are confirmed by the test's own
+checks.
+
+==========================================================  ======================================
+Cover point                                                 Reached by
+==========================================================  ======================================
+commit applied to the word on the port in the access cycle  commit_consecutive
+commits on consecutive valid words, tag wraps from 3 to 0   commit_consecutive
+shadow write refused while a commit is pending              commit_pending_refusal
+software commit in the cycle ``los`` rises                  commit_los_rising
+software commit while ``los`` is 1                          commit_during_los
+tap gated below ``GATE_THRESH``, not gated at equality        tap_gating
+main tap below the threshold and not gated                  tap_gating
+P = 1, 2, 3 and 4                                           main_pos_all
+z saturated at -512 and at +511                             full_scale_extreme
+trimmed sample saturated at both rails                      trim_full_scale
+valid gap of one cycle and of more than the latency         valid_gaps_tail
+DFE carry changes between consecutive words                 dfe_carry_flip
+``IRQ_STATUS`` clear in the cycle of its set                irq_set_against_clear
+``los`` rises and falls at a window end                     los_timing
+``SAT_CLEAR`` with saturated words in flight                trim_full_scale
+``TRIM`` write and ``CAL_START`` refused while busy         calibration
+access waiting on ``pready`` during ``rst_n``               hard_reset_traffic
+access in the first cycle after each reset                  hard_reset_traffic, soft_reset_traffic
+datapath-owned write refused in the soft reset              dp_reset_refusals
+==========================================================  ======================================
+
+8. What is run
+==============
+
+``make test`` runs the unit testbenches and every top-level test on every
+configuration it applies to, and ``make formal`` runs the proof. ``make
+mutants`` applies each one-line RTL fault of the table in ``dv/mutants`` to a
+copy of the design and runs the test named for it, which must fail.
+
+Tests of adaptation, timing recovery, the monitor and the sequencer, the
+toggle measurement, the convergence target and the line and branch coverage
+target are not built yet (`Known issues <known_issues.rst>`__).
