@@ -329,8 +329,8 @@ discards it. The shadow coefficients themselves are not changed by a commit,
 so a gated tap keeps its shadow value and reads 0 only in ``ACTIVE_Ci``.
 ``CMD.GATE_CLEAR`` clears the shadow gate flags, and the active flags stay
 until the next commit. When ``COMMIT`` and ``GATE_CLEAR`` are written
-together, the flags are cleared first, so only the magnitude test gates taps
-in that commit.
+together, the commit is evaluated with the flags held before the write, and
+the flags are cleared after it, so the clear acts from the next commit on.
 
 6.3 Saturation count
 --------------------
@@ -425,7 +425,8 @@ register or resource. A model can be written from it together with sections
      - The whole write is refused with ``pslverr``, and none of its commands
        takes effect.
    * - ``COMMIT`` with ``GATE_CLEAR`` in one write
-     - The gate flags are cleared first, then evaluated for the commit.
+     - The commit is evaluated with the flags held before the write, then the
+       shadow gate flags are cleared.
    * - Write of 1 to an ``IRQ_STATUS`` bit in the cycle its event occurs
      - The set wins, and the bit reads 1. Other bits written 1 in that access
        are cleared.
