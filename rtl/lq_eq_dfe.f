@@ -7,6 +7,7 @@ rtl/lq_dfe_prefix.v
 rtl/lq_ffe.v
 rtl/lq_ffe_booth_enc.v
 rtl/lq_ffe_booth_pp.v
+rtl/lq_ffe_correction.v
 rtl/lq_ffe_csa_tree.v
 rtl/lq_ffe_group.v
 rtl/lq_ingress.v
