@@ -23,21 +23,26 @@ DFE_UNIT_FLAGS := --cc --exe --build --timing --assert \
                   --x-assign unique --x-initial unique \
                   -Irtl/include --top-module tb_lq_dfe -j $(DFE_UNIT_JOBS)
 
-# Every lane count runs even after a failure, and the target fails at the end
-.PHONY: dfe_unit
-dfe_unit:
+# ----------------------------------------------------------------------------
+# Build, one binary per lane count
+# ----------------------------------------------------------------------------
+$(DFE_UNIT_DIR)/lanes%/tb_lq_dfe: $(DFE_UNIT_SRC)
 	@mkdir -p $(DFE_UNIT_DIR)
+	@$(VERILATOR) $(DFE_UNIT_FLAGS) -GLANES=$* --Mdir $(DFE_UNIT_DIR)/lanes$* -o tb_lq_dfe \
+	  $(DFE_UNIT_SRC) > $(DFE_UNIT_DIR)/lanes$*.build.log 2>&1 \
+	  || { tail -n 20 $(DFE_UNIT_DIR)/lanes$*.build.log; exit 1; }
+
+.PHONY: dfe_unit_build dfe_unit
+dfe_unit_build: $(foreach lanes,$(DFE_UNIT_LANES),$(DFE_UNIT_DIR)/lanes$(lanes)/tb_lq_dfe)
+
+# ----------------------------------------------------------------------------
+# Runs; every lane count runs even after a failure
+# ----------------------------------------------------------------------------
+dfe_unit: dfe_unit_build
 	@status=0; \
 	for lanes in $(DFE_UNIT_LANES); do \
 	  dir=$(DFE_UNIT_DIR)/lanes$$lanes; \
 	  echo "dfe_unit: LANES=$$lanes"; \
-	  if ! $(VERILATOR) $(DFE_UNIT_FLAGS) -GLANES=$$lanes --Mdir $$dir -o tb_lq_dfe \
-	       $(DFE_UNIT_SRC) > $$dir.build.log 2>&1; then \
-	    echo "build failed, see $$dir.build.log"; \
-	    echo "0 passed, 1 failed"; \
-	    status=1; \
-	    continue; \
-	  fi; \
 	  $$dir/tb_lq_dfe +seed=$(DFE_UNIT_SEED) +verilator+seed+$(DFE_UNIT_SEED) \
 	    +verilator+rand+reset+2 > $$dir.log 2>&1 || status=1; \
 	  grep -v 'Verilog \$$finish' $$dir.log; \

@@ -3,7 +3,7 @@
 # ============================================================================
 
 FFE_UNIT_DIR   := $(BUILD)/ffe_unit
-FFE_UNIT_LANES := 160 20
+FFE_UNIT_LANES ?= 160 20
 FFE_UNIT_SRCS  := rtl/lq_ffe.v \
                   rtl/lq_ffe_group.v \
                   rtl/lq_ffe_booth_enc.v \
@@ -15,15 +15,23 @@ FFE_UNIT_SRCS  := rtl/lq_ffe.v \
 FFE_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                   -Irtl/include --top-module tb_ffe -o tb_ffe -j 2
 
-.PHONY: ffe_unit
+# ----------------------------------------------------------------------------
+# Build, one binary per lane count
+# ----------------------------------------------------------------------------
+$(FFE_UNIT_DIR)/lanes%/tb_ffe: $(FFE_UNIT_SRCS)
+	@mkdir -p $(FFE_UNIT_DIR)
+	@$(VERILATOR) $(FFE_UNIT_FLAGS) -GLANES=$* -Mdir $(FFE_UNIT_DIR)/lanes$* \
+	  $(FFE_UNIT_SRCS) > $(FFE_UNIT_DIR)/build$*.log 2>&1 \
+	  || { tail -n 20 $(FFE_UNIT_DIR)/build$*.log; exit 1; }
 
-# Each run ends with its own "N passed, N failed" line
-ffe_unit:
+.PHONY: ffe_unit_build ffe_unit
+ffe_unit_build: $(foreach lanes,$(FFE_UNIT_LANES),$(FFE_UNIT_DIR)/lanes$(lanes)/tb_ffe)
+
+# ----------------------------------------------------------------------------
+# Runs, each ending with its own "N passed, N failed" line
+# ----------------------------------------------------------------------------
+ffe_unit: ffe_unit_build
 	@for lanes in $(FFE_UNIT_LANES); do \
-	  mkdir -p $(FFE_UNIT_DIR) || exit 1; \
-	  $(VERILATOR) $(FFE_UNIT_FLAGS) -GLANES=$$lanes -Mdir $(FFE_UNIT_DIR)/lanes$$lanes \
-	    $(FFE_UNIT_SRCS) > $(FFE_UNIT_DIR)/build$$lanes.log 2>&1 \
-	    || { tail -n 20 $(FFE_UNIT_DIR)/build$$lanes.log; echo "0 passed, 1 failed"; exit 1; }; \
 	  $(FFE_UNIT_DIR)/lanes$$lanes/tb_ffe > $(FFE_UNIT_DIR)/run$$lanes.log 2>&1; \
 	  status=$$?; \
 	  grep -v '^- ' $(FFE_UNIT_DIR)/run$$lanes.log; \

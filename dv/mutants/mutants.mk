@@ -1,0 +1,36 @@
+# ============================================================================
+# mutants.mk : catching tests for the deliberate one-line faults
+# ============================================================================
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_SEED  ?= lorca-eq-1
+MUTANT_COUNT ?= 30
+MUTANT_FILES ?= $(sort $(wildcard rtl/lq_*.v))
+
+.PHONY: mutants_draw
+.PHONY: mut_ffe_build mut_ffe mut_dfe_build mut_dfe
+.PHONY: mut_top_ffe_build mut_top_ffe mut_top_build mut_top
+
+# Appends rows only; rows already drawn stay
+mutants_draw:
+	python3 dv/mutants/draw.py --table $(MUTANT_TABLE) --seed $(MUTANT_SEED) \
+	  --count $(MUTANT_COUNT) --test 'lq_ffe=mut_ffe' --test 'lq_dfe=mut_dfe' \
+	  --test 'lq_slicer=mut_top_ffe' --test '.=mut_top' $(MUTANT_FILES)
+
+# Reduced sizes keep one mutant under a few minutes
+mut_ffe_build:
+	@$(MAKE) --no-print-directory ffe_unit_build FFE_UNIT_LANES=20
+mut_ffe:
+	@$(MAKE) --no-print-directory ffe_unit FFE_UNIT_LANES=20
+mut_dfe_build:
+	@$(MAKE) --no-print-directory dfe_unit_build DFE_UNIT_LANES="20 8"
+mut_dfe:
+	@$(MAKE) --no-print-directory dfe_unit DFE_UNIT_LANES="20 8"
+mut_top_ffe_build:
+	@$(MAKE) --no-print-directory tb_build TB_CONFIGS=ffe20
+mut_top_ffe:
+	@$(MAKE) --no-print-directory tb_test TB_CONFIGS=ffe20 TB_SEEDS=1
+mut_top_build:
+	@$(MAKE) --no-print-directory tb_build TB_CONFIGS="ffe20 dfe20"
+mut_top:
+	@$(MAKE) --no-print-directory tb_test TB_CONFIGS="ffe20 dfe20" TB_SEEDS=1
