@@ -22,18 +22,7 @@ run_one() {
   mkdir -p "$dir"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
 
-  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-text = lines[number - 1]
-code = text.split("//")[0]
-if code.strip() != old:
-    sys.exit(1)
-lines[number - 1] = code[:len(code) - len(code.lstrip())] + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new"; then
     echo "FAIL mutant $id: line $file:$line no longer holds the drawn text"
     return
   fi
