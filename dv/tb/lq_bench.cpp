@@ -1,0 +1,200 @@
+// ============================================================================
+// lq_bench.cpp : top-level test bench and test registry
+// ============================================================================
+#include "lq_bench.h"
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+
+using namespace lq;
+
+std::vector<LqTest>& lq_tests() {
+  static std::vector<LqTest> tests;
+  return tests;
+}
+
+void lq_result(const char* format, ...) {
+  std::va_list args;
+  va_start(args, format);
+  std::printf("RESULT ");
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+  std::fflush(stdout);
+}
+
+LqBench::LqBench(uint32_t seed)
+    : model(LQ_LANES, LQ_DFE), checker(model), harness(LQ_LANES, LQ_DFE, seed), rng(seed) {
+  harness.set_monitor([this](const LqPortCycle& port) { checker.check(port); });
+  if (const char* trace = std::getenv("LQ_TRACE")) {
+    checker.trace_first = std::strtoull(trace, nullptr, 10);
+    const char* colon = std::strchr(trace, ':');
+    checker.trace_last = colon ? std::strtoull(colon + 1, nullptr, 10) : checker.trace_first;
+  }
+  harness.set_source([this](std::vector<int>& samples) { return source(samples); });
+}
+
+// ----------------------------------------------------------------------------
+// Stimulus
+// ----------------------------------------------------------------------------
+void LqBench::fill(std::vector<int>& samples) {
+  if (custom) {
+    custom(samples);
+  } else {
+    static const int kLevels[4] = {-24, -8, 8, 24};
+    for (int n = 0; n < lanes; ++n) {
+      int value = 0;
+      switch (signal) {
+        case LqSignal::kRandom:
+          value = random_int(-64, 63);
+          break;
+        case LqSignal::kPam4:
+          value = kLevels[random_int(0, 3)] + random_int(-3, 3);
+          break;
+        case LqSignal::kQuiet:
+          value = random_int(-3, 3);
+          break;
+        case LqSignal::kFullScale:
+          value = random_int(0, 1) ? 63 : -64;
+          break;
+      }
+      samples[n] = value;
+    }
+  }
+  for (int n = 0; n < lanes; ++n) {
+    int sub = static_cast<int>((words_sent * lanes + n) % kSubAdc);
+    samples[n] = sat7(samples[n] + offset[sub]);
+  }
+}
+
+bool LqBench::source(std::vector<int>& samples) {
+  const uint64_t now = harness.cycle();
+  bool valid = false;
+  if (traffic)
+    valid = valid_ratio >= 1.0 || std::uniform_real_distribution<double>(0, 1)(rng) < valid_ratio;
+  if (valid_cycles.count(now)) {
+    valid = true;
+    valid_cycles.erase(now);
+  }
+  if (!valid) return false;
+
+  // Offsets and the kept stream assume every word is accepted, so tests that
+  // use them keep traffic off across resets.
+  fill(samples);
+  ++words_sent;
+  if (keep_stream) sent_stream.insert(sent_stream.end(), samples.begin(), samples.end());
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Control
+// ----------------------------------------------------------------------------
+// Checker failures at the very first clock edge come from the random initial
+// state: a flop whose asynchronous reset is already low at time zero sees no
+// reset edge before that clock. They are kept apart from the rest of the run,
+// and any later failure, also within the first reset, counts.
+void LqBench::hard_reset(int cycles) {
+  harness.hold_reset(cycles);
+  harness.step();
+  if (!first_reset_done_) {
+    first_reset_done_ = true;
+    reset_assertions_ = harness.assertion_errors();
+  }
+  harness.run(cycles - 1);
+  words_sent = 0;
+  sent_stream.clear();
+}
+
+void LqBench::write_ok(uint32_t addr, uint32_t data) {
+  bool err = write(addr, data);
+  expect(!err, "write 0x%03X data 0x%08X answered pslverr", addr, data);
+}
+
+uint32_t LqBench::read_ok(uint32_t addr) {
+  bool err = false;
+  uint32_t data = read(addr, &err);
+  expect(!err, "read 0x%03X answered pslverr", addr);
+  return data;
+}
+
+void LqBench::soft_reset() {
+  write_ok(kRegCtrl, 1);
+  run(2);
+  write_ok(kRegCtrl, 0);
+  run(3);
+  words_sent = 0;
+  sent_stream.clear();
+}
+
+void LqBench::run_until(uint64_t target) {
+  while (harness.cycle() < target) harness.step();
+}
+
+void LqBench::commit() {
+  bool err = write(kRegCmd, kCmdCommit);
+  expect(!err, "commit refused at cycle %llu",
+         static_cast<unsigned long long>(harness.last_access_cycle()));
+}
+
+// Random shadow set around a unit main tap, then committed
+void LqBench::random_set(int main_pos, bool extreme) {
+  for (int i = 0; i < kTaps; ++i) {
+    int value;
+    if (extreme)
+      value = random_int(0, 1) ? 255 : -256;
+    else if (i == main_pos)
+      value = random_int(96, 160);
+    else
+      value = random_int(-24, 24);
+    write_shadow_coef(i, value);
+  }
+  int t1 = random_int(-40, 40);
+  write_shadow_thr(0, t1 - random_int(150, 300));
+  write_shadow_thr(1, t1);
+  write_shadow_thr(2, t1 + random_int(150, 300));
+  if (dfe) write_shadow_h1(random_int(-60, 60));
+  commit();
+}
+
+// ----------------------------------------------------------------------------
+// Checks
+// ----------------------------------------------------------------------------
+void LqBench::expect(bool condition, const char* format, ...) {
+  if (condition) return;
+  ++failures_;
+  if (messages_.size() >= 12) return;
+  char text[300];
+  std::va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  messages_.push_back(text);
+}
+
+void LqBench::note(const char* format, ...) {
+  char text[300];
+  std::va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::printf("  %s\n", text);
+}
+
+bool LqBench::passed() const {
+  return failures_ == 0 && checker.errors() == 0 &&
+         harness.assertion_errors() == reset_assertions_;
+}
+
+void LqBench::summary(std::vector<std::string>& lines) const {
+  for (const std::string& text : messages_) lines.push_back("check: " + text);
+  if (failures_ > static_cast<int>(messages_.size()))
+    lines.push_back("check: " + std::to_string(failures_) + " failures in all");
+  for (const std::string& text : checker.messages()) lines.push_back("model: " + text);
+  if (checker.errors() > static_cast<int>(checker.messages().size()))
+    lines.push_back("model: " + std::to_string(checker.errors()) + " mismatches in all");
+  if (harness.assertion_errors() > reset_assertions_)
+    lines.push_back("assertions: " +
+                    std::to_string(harness.assertion_errors() - reset_assertions_) +
+                    " failed after the first reset");
+}

@@ -1,0 +1,100 @@
+# ============================================================================
+# tb.mk : verilated top-level tests against the reference model
+# ============================================================================
+
+BUILD       ?= build
+VERILATOR   ?= verilator
+TB_DIR      := $(BUILD)/tb
+TB_SRC      := dv/tb
+TB_CONFIGS  ?= ffe20 dfe20 ffe160 dfe160
+TB_SEEDS    ?= 1 2
+TB_JOBS     ?= 3
+TB_OPT      ?= -O1
+TB_TIMEOUT  ?= 600
+TB_CXX      ?= g++
+TB_ROOT     := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
+
+TB_VFLAGS   := --cc --prefix Vtop --assert --x-initial unique --x-assign unique \
+               -Wno-fatal -Wno-lint -Wno-style -Irtl/include
+TB_MKFLAGS  := OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT) OPT_GLOBAL=$(TB_OPT) VM_PARALLEL_BUILDS=1
+TB_CXXFLAGS := $(TB_OPT) -std=c++17 -Wall -Wno-unused-parameter -faligned-new \
+               -I$(TB_SRC) -Idv/model -isystem $(TB_ROOT)/include -isystem $(TB_ROOT)/include/vltstd
+TB_TESTS    := lq_main lq_bench lq_checker lq_tests_datapath lq_tests_control
+TB_HEADERS  := $(wildcard $(TB_SRC)/*.h) dv/model/lq_model.h
+TB_RTL      := $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv) rtl/lq_sva.f
+
+.PHONY: tb_build tb_test tb_model_test
+
+# ----------------------------------------------------------------------------
+# One configuration: name, top, lanes, DFE
+# ----------------------------------------------------------------------------
+define TB_CONFIG_RULE
+$(TB_DIR)/$(1)/Vtop.mk: $(TB_RTL) rtl/$(2).f
+	@mkdir -p $(TB_DIR)/$(1)
+	$(VERILATOR) $(TB_VFLAGS) -f rtl/$(2).f -f rtl/lq_sva.f --top-module $(2) -GLANES=$(3) \
+	  -Mdir $(TB_DIR)/$(1) > $(TB_DIR)/$(1)/verilate.log 2>&1 || (tail -n 20 $(TB_DIR)/$(1)/verilate.log; exit 1)
+
+$(TB_DIR)/$(1)/libVtop.a: $(TB_DIR)/$(1)/Vtop.mk
+	$(MAKE) -s -C $(TB_DIR)/$(1) -f Vtop.mk -j $(TB_JOBS) $(TB_MKFLAGS) libVtop.a libverilated.a \
+	  > $(TB_DIR)/$(1)/compile.log 2>&1 || (tail -n 20 $(TB_DIR)/$(1)/compile.log; exit 1)
+
+$(TB_DIR)/$(1)/%.o: $(TB_SRC)/%.cpp $(TB_HEADERS) $(TB_DIR)/$(1)/Vtop.mk
+	$(TB_CXX) $(TB_CXXFLAGS) -I$(TB_DIR)/$(1) -DLQ_LANES=$(3) -DLQ_DFE=$(4) -c $$< -o $$@
+
+$(TB_DIR)/$(1)/lq_model.o: dv/model/lq_model.cpp dv/model/lq_model.h
+	@mkdir -p $(TB_DIR)/$(1)
+	$(TB_CXX) $(TB_CXXFLAGS) -c $$< -o $$@
+
+$(TB_DIR)/$(1)/lq_tb: $(addprefix $(TB_DIR)/$(1)/,$(addsuffix .o,$(TB_TESTS)) lq_model.o) \
+    $(TB_DIR)/$(1)/libVtop.a
+	$(TB_CXX) -o $$@ $(addprefix $(TB_DIR)/$(1)/,$(addsuffix .o,$(TB_TESTS)) lq_model.o) \
+	  $(TB_DIR)/$(1)/libVtop.a $(TB_DIR)/$(1)/libverilated.a -pthread
+endef
+
+$(eval $(call TB_CONFIG_RULE,ffe20,lq_eq_ffe,20,0))
+$(eval $(call TB_CONFIG_RULE,dfe20,lq_eq_dfe,20,1))
+$(eval $(call TB_CONFIG_RULE,ffe160,lq_eq_ffe,160,0))
+$(eval $(call TB_CONFIG_RULE,dfe160,lq_eq_dfe,160,1))
+
+tb_build: $(foreach config,$(TB_CONFIGS),$(TB_DIR)/$(config)/lq_tb)
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# Every configuration runs all of its tests on every seed. A configuration
+# that does not build, or a run that stops without its summary line, counts
+# as one failure. A binary older than its sources is never run.
+tb_test:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k tb_build \
+	  $(TB_DIR)/model/lq_model_test || true
+	@passed=0; failed=0; \
+	line=$$($(TB_DIR)/model/lq_model_test | tail -n 1); \
+	if echo "$$line" | grep -qE "^[0-9]+ passed, 0 failed$$"; then \
+	  echo "PASS model self-check ($$line)"; passed=$$((passed + 1)); \
+	else echo "FAIL model self-check ($$line)"; failed=$$((failed + 1)); fi; \
+	for config in $(TB_CONFIGS); do \
+	  if ! $(MAKE) --no-print-directory -q -f $(firstword $(MAKEFILE_LIST)) \
+	      $(TB_DIR)/$$config/lq_tb 2> /dev/null; then \
+	    echo "FAIL $$config: does not build, see $(TB_DIR)/$$config/*.log"; \
+	    failed=$$((failed + 1)); continue; fi; \
+	  for seed in $(TB_SEEDS); do \
+	    log=$(TB_DIR)/$$config/tb_test_seed$$seed.log; \
+	    $(TB_DIR)/$$config/lq_tb --seed $$seed --timeout $(TB_TIMEOUT) > $$log 2>&1; \
+	    grep -E "^(PASS|FAIL|RESULT|  )" $$log | grep -v "checker reports at the first"; \
+	    line=$$(grep -E "^[0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
+	    if [ -z "$$line" ]; then echo "FAIL $$config seed $$seed: no summary line"; \
+	      failed=$$((failed + 1)); \
+	    else passed=$$((passed + $$(echo $$line | cut -d' ' -f1))); \
+	      failed=$$((failed + $$(echo $$line | cut -d' ' -f3))); fi; \
+	  done; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Model alone, no RTL needed
+$(TB_DIR)/model/lq_model_test: dv/model/lq_model_test.cpp dv/model/lq_model.cpp dv/model/lq_model.h
+	@mkdir -p $(TB_DIR)/model
+	$(TB_CXX) $(TB_OPT) -std=c++17 -Wall -Idv/model -o $@ dv/model/lq_model_test.cpp dv/model/lq_model.cpp
+
+tb_model_test: $(TB_DIR)/model/lq_model_test
+	$(TB_DIR)/model/lq_model_test
