@@ -42,7 +42,7 @@ lint-slang:
 # ----------------------------------------------------------------------------
 # Tests, proof and channel runs
 # ----------------------------------------------------------------------------
-test: ffe_unit dfe_unit channel_check tb_test
+test: ffe_unit dfe_unit channel_check tb_test test-alt
 
 formal: formal_dfe
 
