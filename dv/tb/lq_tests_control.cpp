@@ -422,6 +422,30 @@ LQ_TEST(calibration, kBoth) {
   drain(bench);
 }
 
+// A zero sample has sign 0, so an all-zero stream never moves a trim. A
+// low CAL_SHIFT makes any bias in the sign step a trim within a few words.
+LQ_TEST(calibration_zero_samples, kBoth) {
+  start(bench);
+  bench.write_ok(kRegCalWords, 400);
+  bench.write_ok(kRegCalShift, 1);
+  for (int k = 0; k < kSubAdc; ++k) bench.offset[k] = 0;
+  bench.custom = [&](std::vector<int>& samples) {
+    for (int& sample : samples) sample = 0;
+  };
+  bench.traffic = true;
+  bench.run(10);
+  bench.write_ok(kRegCmd, kCmdCalStart);
+
+  int moved = 0;
+  for (int poll = 0; poll < 60; ++poll) {
+    bench.run(5);
+    for (int r = 0; r < 4; ++r)
+      if (bench.read_ok(kRegTrim0 + 4 * r) != 0) ++moved;
+  }
+  bench.expect(moved == 0, "a trim moved %d times on an all-zero stream", moved);
+  drain(bench);
+}
+
 // ============================================================================
 // Resets
 // ============================================================================
