@@ -4,6 +4,7 @@ rtl/sva/lq_stream_sva.sv
 rtl/sva/lq_ingress_sva.sv
 rtl/sva/lq_coef_sva.sv
 rtl/sva/lq_tag_sva.sv
+rtl/sva/lq_slicer_sva.sv
 rtl/sva/lq_ffe_sva.sv
 rtl/sva/lq_dfe_sva.sv
 rtl/sva/lq_bind.sv

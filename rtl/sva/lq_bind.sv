@@ -55,7 +55,9 @@ bind lq_ingress lq_ingress_sva #(
 );
 
 // Coefficient sets and tags
-bind lq_coef lq_coef_sva u_coef_sva (
+bind lq_coef lq_coef_sva #(
+    .DFE(DFE)
+) u_coef_sva (
     .clk              (clk),
     .rst_n            (rst_n),
     .reg_shadow_wr    (reg_shadow_wr),
@@ -70,7 +72,8 @@ bind lq_coef lq_coef_sva u_coef_sva (
     .coef_tag         (coef_tag),
     .coef_set         (coef_set),
     .coef_pending     (coef_pending),
-    .coef_commit_count(coef_commit_count)
+    .coef_commit_count(coef_commit_count),
+    .coef_shadow_h1   (coef_shadow_h1)
 );
 
 bind lq_ffe lq_tag_sva #(
@@ -148,4 +151,14 @@ bind lq_ffe lq_ffe_sva #(
     .ffe_hist_f1   (ffe_hist_f1),
     .ffe_valid_f1  (ffe_valid_f1),
     .ffe_z_f1      (ffe_z_f1)
+);
+
+bind lq_slicer lq_slicer_sva #(
+    .LANES(LANES)
+) u_slicer_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .slc_valid_s1(slc_valid_s1),
+    .slc_dec_s1  (slc_dec_s1),
+    .slc_prev_s1 (slc_prev_s1)
 );

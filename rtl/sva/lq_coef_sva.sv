@@ -2,7 +2,9 @@
 // lq_coef_sva.sv : commit and active-set checks for lq_coef
 // ============================================================================
 
-module lq_coef_sva (
+module lq_coef_sva #(
+    parameter integer DFE = 1
+) (
     clk,
     rst_n,
     reg_shadow_wr,
@@ -17,7 +19,8 @@ module lq_coef_sva (
     coef_tag,
     coef_set,
     coef_pending,
-    coef_commit_count
+    coef_commit_count,
+    coef_shadow_h1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -48,6 +51,7 @@ module lq_coef_sva (
   input logic [LQ_SET_W-1:0] coef_set;
   input logic coef_pending;
   input logic [COUNT_W-1:0] coef_commit_count;
+  input logic [LQ_H1_W-1:0] coef_shadow_h1;
 
   // ==========================================================================
   // Reference state
@@ -119,5 +123,16 @@ module lq_coef_sva (
   a_change_on_word :
   assert property (@(posedge clk) disable iff (!rst_n) (active != active_last) |-> change_allowed)
   else $error("active set changed on an edge without a word leaving I1");
+
+  // ==========================================================================
+  // No DFE tap without the DFE
+  // ==========================================================================
+  if (DFE == 0) begin : g_no_dfe
+    a_no_h1 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        coef_shadow_h1 == '0 && coef_set[LQ_SET_H1_LSB+:LQ_H1_W] == '0 &&
+        coef_set[LQ_SET_ADJ_LSB+:LQ_ADJS_W] == '0)
+    else $error("h1 or adjusted thresholds not zero in a build without DFE");
+  end
 
 endmodule
