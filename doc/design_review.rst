@@ -7,9 +7,8 @@
 
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported only faults
-they could show. Findings R1 to R11 come from that review. The later changes
-to the FFE, the commit and adaptation were reviewed again in the same way,
-which gave cases S1 to S4. The following table gives each failing case, its
+they could show. Findings R1 to R11 come from that review. A second review of
+the plan, made in the same way, gave cases S1 to S4. The following table gives each failing case, its
 severity, the fix and the test or run that covers it. Section numbers refer
 to the Lorca-EQ Architecture unless a document of this datasheet is named.
 

@@ -26,7 +26,9 @@ Toggle measurement          Compares tracking with acquisition, so it needs
 Convergence target          Needs adaptation and timing recovery. The
                             fixed-coefficient channel runs stand in for now.
 Place and route             Waits for the complete block. Synthesis at full
-                            size has not been run either.
+                            size runs (``make synth``), timing by the
+                            synthesis estimate only.
+Line and branch coverage    Joins once every unit runs at the top level.
 ==========================  ======================================================
 
 2. Open failures
@@ -44,6 +46,22 @@ none                        no failing test recorded yet
 3. Limitations
 ==============
 
-Loss of signal does not yet freeze anything but the commits of adaptation,
-which is not built, so in this release it is reported on ``los`` and by
-interrupt only.
+The following weaknesses were found by reasoning or by the tests and are left
+as they are in this release.
+
+* Loss of signal does not yet freeze anything but the commits of adaptation,
+  which is not built, so it is reported on ``los`` and by interrupt only.
+* A simulation that starts from a random state can report a checker failure
+  at the first clock edge, because a flop whose asynchronous reset is already
+  low at time zero sees no reset edge before that clock. The tests report
+  these as notes and count every failure after the first edge.
+* For a lane count whose tenth is not a power of two, an out-of-range
+  adaptation lane select gives y_hat 0 in ``lq_slicer`` but wraps in
+  ``lq_dfe``. Nothing reads these outputs until adaptation is built, which
+  must only produce selects in range.
+* ``SAT_COUNT`` holding at ``0xFFFFFFFF`` is not simulated, because it needs
+  about 2^32 samples. The counter logic is checked only by reading.
+* Timing closure at 332.03 MHz rests on the synthesis estimate (``make
+  synth``), which met the clock with a few picoseconds to spare at 160 lanes
+  after trading slack for area. The FFE tree is one stage, so the path from
+  the active gate flags through the tree to z is the one to watch in layout.

@@ -100,7 +100,9 @@ The proof (``dv/formal/dfe``) shows with SymbiYosys at 8 lanes that the
 decisions and the corrected samples of ``lq_dfe`` equal the serial decision
 recursion carried across words. The inputs are free: z values, adjusted
 thresholds and h1 change on every word, with arbitrary valid gaps and reset.
-It runs as a k-induction proof of depth 8 and as a bounded check of 24 cycles.
+It is an unbounded proof by k-induction of depth 6, run at 8 and at 20 lanes,
+and a cover task of 16 cycles shows a carry of 3, a carry across a valid gap
+and a carry after a reset under traffic.
 
 6. Tests
 ========
@@ -154,6 +156,9 @@ Test                        Variant   Covers
                                       recursion written in the test
 ``latency``                 both      latency on continuous and gapped streams with the
                                       P-symbol tail, printed
+``extreme_thresholds``      both      unsorted thresholds and thresholds at the rails
+``los_window_change``       both      ``LOS_WINDOW`` lowered below the running window count
+``apb_random``              both      3,000 random accesses with soft resets during traffic
 ==========================  ========  ========================================================
 
 The unit testbenches run the scenarios in the following table, each on a
@@ -170,8 +175,8 @@ Testbench         Scenarios
 ===============
 
 The following cover points must each be reached by the test named beside
-them. Until the coverage target is built they are confirmed by the test's own
-checks.
+them. Each named test drives its case directly. They are not measured as
+coverage yet, because the coverage target is not built.
 
 ==========================================================  ======================================
 Cover point                                                 Reached by
@@ -200,8 +205,10 @@ datapath-owned write refused in the soft reset              dp_reset_refusals
 8. What is run
 ==============
 
-``make test`` runs the unit testbenches and every top-level test on every
-configuration it applies to, and ``make formal`` runs the proof. ``make
+``make test`` runs the unit testbenches, the channel model self-check and
+every top-level test on every configuration it applies to. It also runs the
+top-level tests at 20 lanes on the team's second simulator, as described in
+``tools/README.rst``. ``make formal`` runs the proof. ``make
 mutants`` applies each one-line RTL fault of the table in ``dv/mutants`` to a
 copy of the design and runs the test named for it, which must fail.
 
