@@ -250,6 +250,24 @@ consecutive words. Bound assertions check at every stage that reads a set
 field that the field's tag equals the word's tag, so no output word mixes two
 sets. The exact rules are given in `Interface <interface.rst>`__.
 
+5.1 Adaptation and the coefficient sets
+---------------------------------------
+
+Adaptation is not built in this release, but the following rules are part of
+the specification because they decide how it meets the coefficient sets.
+
+- Loss of signal blocks only the commits of adaptation. An adaptation commit
+  requested in the cycle in which loss of signal is seen is dropped, and the
+  active set stays at the last committed set.
+- Every software write to a shadow coefficient, to h1 or to a threshold also
+  loads the matching accumulator, with the value in its top bits and zeros
+  below. Adaptation therefore continues from the set that software wrote, and
+  its next commit does not return to the cold start.
+- In tracking, gated taps are un-gated every ``GATE_PERIOD`` commits and
+  adapt for ``GATE_LENGTH`` updates, and the next commit evaluates them
+  again. A tap whose best value has grown with a drifting channel is
+  therefore restored without loss of signal or software action.
+
 6. Power
 ========
 

@@ -285,6 +285,44 @@ Bits 4 to 6 of ``IRQ_STATUS`` and ``IRQ_ENABLE`` belong to units that are not
 built and are reserved. ``irq`` is 1 while any bit of
 ``IRQ_STATUS & IRQ_ENABLE`` is 1.
 
+5.3 Registers of units not yet built
+------------------------------------
+
+The addresses in the following table are reserved for the units that are not
+built in this release. Until a unit is built, every access to its addresses
+answers ``pslverr``. The names are fixed so that software and the register
+header do not change when the unit arrives.
+
+===============  ======================  ===============================================
+Address          Name                    Planned function
+===============  ======================  ===============================================
+``0x200``        ``ADAPT_CTRL``          adaptation run and tracking mode
+``0x204``        ``STEP_ACQ``            power-of-two steps in acquisition per group
+``0x208``        ``STEP_TRK``            power-of-two steps in tracking per group
+``0x20C``        ``COMMIT_INTVL``        updates between adaptation commits
+``0x210-0x21C``  ``LEVEL_INIT0-3``       initial target levels L0 to L3
+``0x220-0x22C``  ``LEVEL0-3``            current target levels
+``0x230``        ``GATE_PERIOD``         commits between re-evaluations of gated taps
+``0x234``        ``GATE_LENGTH``         updates for which gated taps adapt again
+``0x238``        ``UPDATE_COUNT``        adaptation updates made
+``0x280``        ``TIMING_CTRL``         timing loop hold
+``0x284``        ``TIMING_GAIN``         proportional and integral gains
+``0x288``        ``PHASE_STEP``          largest phase-code step per update
+``0x28C``        ``PHASE_CODE``          phase code, writable while held
+``0x290``        ``TIMING_STATUS``       phase code at a rail
+``0x300``        ``MON_CTRL``            monitor enable
+``0x304``        ``MON_WINDOW``          error-power window in valid words
+``0x308-0x324``  ``ERRPOW0-3_LO/HI``     error power per level
+``0x328-0x334``  ``ERRCNT0-3``           sample count per level
+``0x340``        ``PRBS_CTRL``           PRBS31 checker enable
+``0x344``        ``PRBS_STATUS``         PRBS31 lock
+``0x348-0x34C``  ``PRBS_ERR_LO/HI``      PRBS31 error count, low word snapshots
+``0x380``        ``SEQ_CTRL``            bring-up sequencer enable
+``0x384``        ``SEQ_STATE``           sequencer step and completed steps
+``0x388-0x394``  ``SEQ_LEN_*``           step lengths of OFFSET, TIMING, FFE and DFE
+``0x400-0x4FC``  ``HIST0-63``            histogram bins of equalized samples
+===============  ======================  ===============================================
+
 6. Register behaviour
 =====================
 

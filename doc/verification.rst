@@ -214,4 +214,13 @@ copy of the design and runs the test named for it, which must fail.
 
 Tests of adaptation, timing recovery, the monitor and the sequencer, the
 toggle measurement, the convergence target and the line and branch coverage
-target are not built yet (`Known issues <known_issues.rst>`__).
+target are not built yet (`Known issues <known_issues.rst>`__). The following
+cases are planned for adaptation, from the rules of the design, section 5.1.
+
+* A tap gated in tracking on a channel that then drifts, so that its best
+  value grows past the gate threshold: the tap must be un-gated and adapted
+  within ``GATE_PERIOD`` commits.
+* Software writes a converged set, commits it and starts adaptation: the next
+  adaptation commit must stay within one step of the written set.
+* An adaptation commit in the cycle loss of signal rises: it is dropped and
+  the active set is unchanged.
