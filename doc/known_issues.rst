@@ -59,8 +59,8 @@ as they are in this release.
   adaptation lane select gives y_hat 0 in ``lq_slicer`` but wraps in
   ``lq_dfe``. Nothing reads these outputs until adaptation is built, which
   must only produce selects in range.
-* ``SAT_COUNT`` holding at ``0xFFFFFFFF`` is not simulated, because it needs
-  about 2^32 samples. The counter logic is checked only by reading.
+* ``SAT_COUNT`` holding at ``0xFFFFFFFF`` is not simulated at the top level,
+  because it needs about 2^32 samples.
 * Timing closure at 332.03 MHz rests on the synthesis estimate (``make
   synth``), which met the clock with a few picoseconds to spare at 160 lanes
   after trading slack for area. The FFE tree is one stage, so the path from
