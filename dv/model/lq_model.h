@@ -185,7 +185,7 @@ class LqModel {
   };
 
   // Expected port values. A field whose known flag or mask is clear is not
-  // specified by the contract in that cycle and must not be compared.
+  // specified by the interface in that cycle and must not be compared.
   struct Out {
     bool pready = false;
     bool access = false;
