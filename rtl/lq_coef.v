@@ -15,6 +15,8 @@ module lq_coef (
     reg_commit,
     reg_gate_clear,
     adp_commit,
+    adp_gate_en,
+    adp_gate_clear,
     adp_shadow_wr,
     adp_shadow_coefs,
     adp_shadow_h1,
@@ -31,7 +33,11 @@ module lq_coef (
     coef_shadow_gated,
     coef_pending,
     coef_commit_count,
-    coef_main_pos
+    coef_main_pos,
+    coef_adp_accept,
+    coef_next_coefs,
+    coef_next_gated,
+    coef_load
 );
 
   parameter integer DFE = 1;
@@ -68,6 +74,8 @@ module lq_coef (
   input wire reg_gate_clear;
 
   input wire adp_commit;
+  input wire adp_gate_en;
+  input wire adp_gate_clear;
   input wire adp_shadow_wr;
   input wire [LQ_COEFS_W-1:0] adp_shadow_coefs;
   input wire [LQ_H1_W-1:0] adp_shadow_h1;
@@ -89,6 +97,11 @@ module lq_coef (
   output reg coef_pending;
   output reg [COUNT_W-1:0] coef_commit_count;
   output reg [LQ_MAIN_W-1:0] coef_main_pos;
+
+  output wire coef_adp_accept;
+  output wire [LQ_COEFS_W-1:0] coef_next_coefs;
+  output wire [LQ_TAPS-1:0] coef_next_gated;
+  output wire coef_load;
 
   // ==========================================================================
   // Cold start
@@ -170,7 +183,7 @@ module lq_coef (
 
   // Gate flags
   always @(posedge clk) begin
-    if (reg_gate_clear) begin
+    if (reg_gate_clear || adp_gate_clear) begin
       coef_shadow_gated <= {LQ_TAPS{1'b0}};
     end else if (coef_accept) begin
       coef_shadow_gated <= coef_gate_new;
@@ -185,6 +198,10 @@ module lq_coef (
   // A gate clear in the same write as the commit acts after it. The commit
   // still keeps the taps gated so far, and only the shadow flags are cleared.
   wire [LQ_COEFS_W-1:0] coef_commit_coefs;
+  wire                  coef_gate_eval;
+
+  // Software commits follow GATE_CTRL.EN, adaptation commits its own enable
+  assign coef_gate_eval = reg_commit ? cfg_gate_en : adp_gate_en;
 
   generate
     for (tap = 0; tap < LQ_TAPS; tap = tap + 1) begin : g_gate
@@ -198,7 +215,7 @@ module lq_coef (
       assign magnitude = value[LQ_COEF_W-1] ? (~value + 1'b1) : value;
       assign below = (magnitude < {1'b0, cfg_gate_thresh});
 
-      assign coef_gate_new[tap] = cfg_gate_en && ({1'b0, coef_main_pos} != TAP_ID) &&
+      assign coef_gate_new[tap] = coef_gate_eval && ({1'b0, coef_main_pos} != TAP_ID) &&
           (coef_shadow_gated[tap] || below);
       assign coef_commit_coefs[tap*LQ_COEF_W+:LQ_COEF_W] =
           coef_gate_new[tap] ? {LQ_COEF_W{1'b0}} : value;
@@ -214,9 +231,12 @@ module lq_coef (
   wire                  coef_apply;
 
   // The register file refuses a software commit while one is pending, so
-  // only the adaptation request is checked here.
-  assign coef_accept = reg_commit || (adp_commit && !ing_los && !coef_pending);
-  assign coef_apply  = coef_pending && ing_valid_i1;
+  // only the adaptation request is checked here. An adaptation commit may
+  // follow in the cycle that applies the pending set, so commits can come
+  // on consecutive words.
+  assign coef_apply      = coef_pending && ing_valid_i1;
+  assign coef_adp_accept = adp_commit && !ing_los && (!coef_pending || coef_apply);
+  assign coef_accept     = reg_commit || coef_adp_accept;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,9 +283,14 @@ module lq_coef (
     end
   end
 
-  assign coef_tag = coef_commit_count[LQ_TAG_W-1:0];
+  assign coef_tag        = coef_commit_count[LQ_TAG_W-1:0];
 
-  assign coef_set = {coef_tag, coef_active_h1, coef_active_thr, coef_active_adj};
+  // Set taken on the next load, for the recoded copies in the FFE
+  assign coef_load       = coef_cold || coef_apply;
+  assign coef_next_coefs = coef_cold ? coef_cold_coefs : coef_pending_coefs;
+  assign coef_next_gated = coef_cold ? {LQ_TAPS{1'b0}} : coef_pending_gated;
+
+  assign coef_set        = {coef_tag, coef_active_h1, coef_active_thr, coef_active_adj};
 
   // ==========================================================================
   // DFE tap and adjusted thresholds

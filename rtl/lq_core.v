@@ -84,6 +84,8 @@ module lq_core #(
   // verilog_format: on
 
   wire                  adp_commit = ADAPT_COMMIT_OFF;
+  wire                  adp_gate_en = ADAPT_COMMIT_OFF;
+  wire                  adp_gate_clear = ADAPT_COMMIT_OFF;
   wire                  adp_shadow_wr = ADAPT_WRITE_OFF;
   wire                  adapt_running = ADAPT_RUN_OFF;
   wire [LQ_COEFS_W-1:0] adp_shadow_coefs = ADAPT_COEFS_ZERO;
@@ -167,9 +169,14 @@ module lq_core #(
   wire                        coef_pending;
   wire [         COUNT_W-1:0] coef_commit_count;
 
-  // Latched main position is read by adaptation, which is not built yet
+  // Latched main position, accept strobe and next set are read by units
+  // that are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       LQ_MAIN_W-1:0] coef_main_pos;
+  wire                        coef_adp_accept;
+  wire [      LQ_COEFS_W-1:0] coef_next_coefs;
+  wire [         LQ_TAPS-1:0] coef_next_gated;
+  wire                        coef_load;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lq_regs #(
@@ -281,6 +288,8 @@ module lq_core #(
       .reg_commit       (reg_commit),
       .reg_gate_clear   (reg_gate_clear),
       .adp_commit       (adp_commit),
+      .adp_gate_en      (adp_gate_en),
+      .adp_gate_clear   (adp_gate_clear),
       .adp_shadow_wr    (adp_shadow_wr),
       .adp_shadow_coefs (adp_shadow_coefs),
       .adp_shadow_h1    (adp_shadow_h1),
@@ -297,7 +306,11 @@ module lq_core #(
       .coef_shadow_gated(coef_shadow_gated),
       .coef_pending     (coef_pending),
       .coef_commit_count(coef_commit_count),
-      .coef_main_pos    (coef_main_pos)
+      .coef_main_pos    (coef_main_pos),
+      .coef_adp_accept  (coef_adp_accept),
+      .coef_next_coefs  (coef_next_coefs),
+      .coef_next_gated  (coef_next_gated),
+      .coef_load        (coef_load)
   );
 
   // ---------------------------------------------------------------------------

@@ -63,7 +63,7 @@ module lq_coef_sva #(
   logic [LQ_SET_W+LQ_TAPS+LQ_COEFS_W-1:0] active_last;
   logic                                   change_allowed;
 
-  assign accept = reg_commit || (adp_commit && !ing_los && !coef_pending);
+  assign accept = reg_commit || (adp_commit && !ing_los && (!coef_pending || ing_valid_i1));
   assign active = {coef_set, coef_gated, coef_coefs};
 
   // The set registers are loaded during reset and again on the edge that
