@@ -18,8 +18,7 @@ Port            Dir    Width       Function
 ``adc_data``    in     LANES x 7   samples, lane n at [7n+6:7n]
 ``dec_valid``   out    1           ``dec_data`` holds a word
 ``dec_data``    out    LANES x 2   Gray symbols, lane n at [2n+1:2n]
-``phase_code``  out    7           interpolator phase, 64 (timing recovery
-                                   is not built)
+``phase_code``  out    7           interpolator phase code, 0 to 127
 ``los``         out    1           loss of signal
 ``irq``         out    1           interrupt, active high
 ``paddr``       in     12          APB byte address
@@ -121,18 +120,20 @@ zero-extended. Reserved bits read 0 and are ignored on write.
 ``pslverr`` is 1 in the access cycle, and the access has no effect, for each
 of the following:
 
-- an unmapped address, which includes the registers of units that are not
-  built (``0x200`` and above) and ``SHADOW_H1`` and ``ACTIVE_H1`` in
-  ``lq_eq_ffe``,
+- an unmapped address, which includes ``SHADOW_H1``, ``ACTIVE_H1`` and
+  ``SEQ_LEN_DFE`` in ``lq_eq_ffe``,
 - a write to a read-only register,
-- a write to ``CMD`` with a bit set outside bits 0 to 3,
+- a write to ``CMD`` with a bit set outside bits 0 to 5,
 - a write to ``CMD`` of which any command is refused (section 6),
 - a write of ``MAIN_POS`` with bits [2:0] outside 1 to 4, of ``LOS_WINDOW``
-  with bits [15:0] at 0, or of ``CAL_SHIFT`` with bits [3:0] above 14,
+  with bits [15:0] at 0, of ``MON_WINDOW`` with bits [19:0] at 0, or of
+  ``CAL_SHIFT`` with bits [3:0] above 14,
+- a write to ``PHASE_CODE`` while timing recovery runs and is not held
+  (section 8.4),
 - a write to ``TRIM0`` to ``TRIM3`` while calibration is busy,
 - a write to ``SHADOW_*`` while a commit is pending or adaptation runs,
-- a write to ``TRIM*``, ``SHADOW_*`` or ``CMD`` with any command bit while the
-  datapath is in reset.
+- a write to ``TRIM*``, ``SHADOW_*``, ``PHASE_CODE``, ``TIMING_STATUS`` or
+  ``CMD`` with any command bit while the datapath is in reset.
 
 An errored read returns 0.
 
@@ -161,6 +162,9 @@ calibration
 Coefficient sets           reset, cold start   reset, cold start
 FFE, decision stage,       reset               reset
 output
+Adaptation, timing         reset, cold start   reset, cold start
+recovery, monitor,
+sequencer
 =========================  ==================  ================================
 
 ``rst_n`` asserts asynchronously and is released through a two-flop
@@ -183,12 +187,21 @@ follows:
 - trims are 0, ``SAT_COUNT`` is 0, ``los`` is 1 (without an interrupt),
   calibration is idle,
 - both coefficient sets hold the cold start (section 6.1), no commit is
-  pending and ``COMMIT_COUNT`` is 0.
+  pending and ``COMMIT_COUNT`` is 0,
+- the accumulators hold the cold start (section 7.6), ``phase_code`` is 64,
+  the monitor and PRBS checker are cleared and the sequencer is in IDLE
+  (sections 8 to 10).
 
 The first cycle after the release is an ordinary cycle for the stream and for
 APB. A word on the port in that cycle is accepted, and every access is
-decided on the state above. The only exception is that ``ACTIVE_*`` still
-read 0 in that cycle (section 6.1).
+decided on the state above. The only exceptions are that ``ACTIVE_*`` and
+``LEVELn`` still read 0 in that cycle (sections 6.1 and 7.6).
+
+While the datapath is in reset, every register that reads datapath state
+(``TRIM*``, ``SAT_COUNT``, ``COMMIT_COUNT``, ``LEVELn``, ``UPDATE_COUNT``,
+``ADAPT_STATUS``, ``TIMING_STATUS``, ``TIMING_INTEG``, ``ERRPOW*``,
+``ERRCNT*``, ``MON_COUNT``, ``PRBS_STATUS``, ``PRBS_ERR_*``, ``SEQ_STATE``
+and ``HISTn``) reads 0, and ``PHASE_CODE`` reads 64.
 
 5. Register map
 ===============
@@ -199,9 +212,8 @@ read 0 in that cycle (section 6.1).
 The registers are listed in the following table. Access types are RO (read
 only), RW (read and write), W1C (write one to clear) and WO (write only,
 reads 0). The values of the datapath-owned registers are those after the cold
-start with the register reset values. Every address not listed, and every
-register of the adaptation, timing, monitor and sequencer units, answers
-with ``pslverr``.
+start with the register reset values. Every address not listed answers with
+``pslverr``.
 
 ============  ================  ======  =============================  ==============
 Address       Name              Access  Fields                         Reset
@@ -211,7 +223,7 @@ Address       Name              Access  Fields                         Reset
 ``0x008``     ``CTRL``          RW      [0] DP_RESET                   0
 ``0x00C``     ``CMD``           WO      see 5.2                        0
 ``0x010``     ``IRQ_STATUS``    W1C     see 5.2                        0
-``0x014``     ``IRQ_ENABLE``    RW      [3:0] as IRQ_STATUS            0
+``0x014``     ``IRQ_ENABLE``    RW      [6:0] as IRQ_STATUS            0
 ``0x018``     ``STATUS``        RO      see 5.2                        ``0x1``
 ``0x040``     ``TRIM0``         RW      sub-ADC 0 to 3                 0
 ``0x044``     ``TRIM1``         RW      sub-ADC 4 to 7                 0
@@ -243,6 +255,40 @@ Address       Name              Access  Fields                         Reset
 ``0x1D0``     ``ACTIVE_GATED``  RO      [14:0] flag of tap i at bit i  0
 ``0x1D4``     ``SHADOW_GATED``  RO      [14:0] flag of tap i at bit i  0
 ``0x1D8``     ``COMMIT_COUNT``  RO      [31:0] applied commits         0
+``0x200``     ``ADAPT_CTRL``    RW      see 5.2                        ``0x70``
+``0x204``     ``STEP_ACQ``      RW      see 5.2                        ``0x8833``
+``0x208``     ``STEP_TRK``      RW      see 5.2                        ``0x6611``
+``0x20C``     ``COMMIT_INTVL``  RW      [15:0] updates per commit      16
+``0x210+4s``  ``LEVEL_INITs``   RW      [9:0] signed L_s, s = 0 to 3   -384, -128,
+                                                                       128, 384
+``0x220+4s``  ``LEVELs``        RO      [9:0] signed L_s, s = 0 to 3   LEVEL_INITs
+``0x230``     ``GATE_PERIOD``   RW      [15:0] commits                 64
+``0x234``     ``GATE_LENGTH``   RW      [15:0] updates                 256
+``0x238``     ``UPDATE_COUNT``  RO      [31:0] applied updates         0
+``0x23C``     ``ADAPT_STATUS``  RO      see 5.2                        0
+``0x280``     ``TIMING_CTRL``   RW      see 5.2                        0
+``0x284``     ``TIMING_GAIN``   RW      see 5.2                        ``0xC6A4``
+``0x288``     ``PHASE_STEP``    RW      [3:0] code steps per update    1
+``0x28C``     ``PHASE_CODE``    RW      [6:0] phase code               64
+``0x290``     ``TIMING_STATUS`` W1C     see 5.2                        0
+``0x294``     ``TIMING_INTEG``  RO      [19:0] signed integral path    0
+``0x300``     ``MON_CTRL``      RW      [0] EN                         0
+``0x304``     ``MON_WINDOW``    RW      [19:0] words, 1 to 2^20 - 1    4096
+``0x308+8s``  ``ERRPOWs_LO``    RO      [31:0] error power, level s    0
+``0x30C+8s``  ``ERRPOWs_HI``    RO      [15:0] error power, level s    0
+``0x328+4s``  ``ERRCNTs``       RO      [19:0] samples, level s        0
+``0x338``     ``MON_COUNT``     RO      [31:0] completed windows       0
+``0x340``     ``PRBS_CTRL``     RW      [0] EN                         0
+``0x344``     ``PRBS_STATUS``   RO      [0] LOCK                       0
+``0x348``     ``PRBS_ERR_LO``   RO      [31:0] error count             0
+``0x34C``     ``PRBS_ERR_HI``   RO      [31:0] error count snapshot    0
+``0x380``     ``SEQ_CTRL``      RW      see 5.2                        0
+``0x384``     ``SEQ_STATE``     RO      see 5.2                        0
+``0x388``     ``SEQ_LEN_OFFSET``  RW    [23:0] words                   256
+``0x38C``     ``SEQ_LEN_TIMING``  RW    [23:0] words                   2048
+``0x390``     ``SEQ_LEN_FFE``   RW      [23:0] words                   4096
+``0x394``     ``SEQ_LEN_DFE``   RW      [23:0] words (DFE only)        2048
+``0x400+4b``  ``HISTb``         RO      [15:0] bin b, b = 0 to 63      0
 ============  ================  ======  =============================  ==============
 
 The reset values of the sets follow ``MAIN_POS`` and ``THRESH_INIT0`` to
@@ -269,59 +315,53 @@ Register         Bits     Field            Meaning
 ``CMD``          1        SAT_CLEAR        clear ``SAT_COUNT``
 ``CMD``          2        CAL_START        start offset calibration
 ``CMD``          3        GATE_CLEAR       clear the shadow gate flags
+``CMD``          4        PRBS_CLEAR       clear the PRBS error count
+``CMD``          5        SEQ_START        start bring-up at OFFSET
 ``IRQ_STATUS``   0        LOS_SET          ``los`` rose at a window end
 ``IRQ_STATUS``   1        LOS_CLEAR        ``los`` fell at a window end
 ``IRQ_STATUS``   2        SAT              a valid word had a full-scale sample
 ``IRQ_STATUS``   3        CAL_DONE         calibration finished
+``IRQ_STATUS``   4        PHASE_RAIL       phase code held at a rail
+``IRQ_STATUS``   5        SEQ_DONE         sequencer entered TRACK
+``IRQ_STATUS``   6        PRBS_ERR         PRBS errors were counted
 ``STATUS``       0        LOS              state of ``los``
 ``STATUS``       1        CAL_BUSY         calibration runs
 ``STATUS``       2        DP_RESET         datapath reset active
 ``STATUS``       3        PENDING          a commit is pending
 ``STATUS``       5:4      TAG              tag of the active set
-``STATUS``       6        ADAPT_RUN        adaptation runs (0, not built)
+``STATUS``       6        ADAPT_RUN        adaptation runs (section 7.1)
+``STATUS``       7        TIMING_RUN       timing recovery runs (section 8.1)
+``ADAPT_CTRL``   0        RUN              run adaptation
+``ADAPT_CTRL``   1        TRACK            tracking cadence (0: acquisition)
+``ADAPT_CTRL``   2        FREEZE           hold adaptation
+``ADAPT_CTRL``   4        FFE              adapt the FFE taps
+``ADAPT_CTRL``   5        H1               adapt h1 (no effect in ``lq_eq_ffe``)
+``ADAPT_CTRL``   6        LEVEL            adapt levels and thresholds
+``STEP_ACQ``     3:0      FFE              step s_c, acquisition
+``STEP_ACQ``     7:4      H1               step s_h, acquisition
+``STEP_ACQ``     11:8     LEVEL            step s_l, acquisition
+``STEP_ACQ``     15:12    THRESH           step s_t, acquisition
+``STEP_TRK``     15:0     as STEP_ACQ      steps in tracking
+``ADAPT_STATUS`` 0        ACQ_DONE         acquisition commit made (section 7.5)
+``ADAPT_STATUS`` 1        RELEASE          gated taps released (section 7.5)
+``TIMING_CTRL``  0        RUN              run timing recovery
+``TIMING_CTRL``  1        HOLD             hold the loop
+``TIMING_GAIN``  3:0      KP_ACQ           proportional shift, acquisition
+``TIMING_GAIN``  7:4      KI_ACQ           integral shift, acquisition
+``TIMING_GAIN``  11:8     KP_TRK           proportional shift, tracking
+``TIMING_GAIN``  15:12    KI_TRK           integral shift, tracking
+``TIMING_STATUS`` 0       RAIL_LOW         code held at 0 (sticky)
+``TIMING_STATUS`` 1       RAIL_HIGH        code held at 127 (sticky)
+``SEQ_CTRL``     0        EN               sequencer drives the modes
+``SEQ_CTRL``     1        AUTO             start after every datapath reset
+``SEQ_STATE``    2:0      STEP             0 IDLE, 1 OFFSET, 2 TIMING, 3 FFE,
+                                           4 DFE, 5 TRACK
+``SEQ_STATE``    11:8     DONE             completed steps, bit 8 OFFSET to
+                                           bit 11 DFE
+``SEQ_STATE``    16       FROZEN           held by loss of signal
 ===============  =======  ===============  ========================================
 
-Bits 4 to 6 of ``IRQ_STATUS`` and ``IRQ_ENABLE`` belong to units that are not
-built and are reserved. ``irq`` is 1 while any bit of
-``IRQ_STATUS & IRQ_ENABLE`` is 1.
-
-5.3 Registers of units not yet built
-------------------------------------
-
-The addresses in the following table are reserved for the units that are not
-built in this release. Until a unit is built, every access to its addresses
-answers ``pslverr``. The names are fixed so that software and the register
-header do not change when the unit arrives.
-
-===============  ======================  ===============================================
-Address          Name                    Planned function
-===============  ======================  ===============================================
-``0x200``        ``ADAPT_CTRL``          adaptation run and tracking mode
-``0x204``        ``STEP_ACQ``            power-of-two steps in acquisition per group
-``0x208``        ``STEP_TRK``            power-of-two steps in tracking per group
-``0x20C``        ``COMMIT_INTVL``        updates between adaptation commits
-``0x210-0x21C``  ``LEVEL_INIT0-3``       initial target levels L0 to L3
-``0x220-0x22C``  ``LEVEL0-3``            current target levels
-``0x230``        ``GATE_PERIOD``         commits between re-evaluations of gated taps
-``0x234``        ``GATE_LENGTH``         updates for which gated taps adapt again
-``0x238``        ``UPDATE_COUNT``        adaptation updates made
-``0x280``        ``TIMING_CTRL``         timing loop hold
-``0x284``        ``TIMING_GAIN``         proportional and integral gains
-``0x288``        ``PHASE_STEP``          largest phase-code step per update
-``0x28C``        ``PHASE_CODE``          phase code, writable while held
-``0x290``        ``TIMING_STATUS``       phase code at a rail
-``0x300``        ``MON_CTRL``            monitor enable
-``0x304``        ``MON_WINDOW``          error-power window in valid words
-``0x308-0x324``  ``ERRPOW0-3_LO/HI``     error power per level
-``0x328-0x334``  ``ERRCNT0-3``           sample count per level
-``0x340``        ``PRBS_CTRL``           PRBS31 checker enable
-``0x344``        ``PRBS_STATUS``         PRBS31 lock
-``0x348-0x34C``  ``PRBS_ERR_LO/HI``      PRBS31 error count, low word snapshots
-``0x380``        ``SEQ_CTRL``            bring-up sequencer enable
-``0x384``        ``SEQ_STATE``           sequencer step and completed steps
-``0x388-0x394``  ``SEQ_LEN_*``           step lengths of OFFSET, TIMING, FFE and DFE
-``0x400-0x4FC``  ``HIST0-63``            histogram bins of equalized samples
-===============  ======================  ===============================================
+``irq`` is 1 while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is 1.
 
 6. Register behaviour
 =====================
@@ -432,8 +472,313 @@ it. Writing 0 has no effect. The soft datapath reset does not clear
 ``IRQ_STATUS``. ``irq`` is formed without a register from ``IRQ_STATUS`` and
 ``IRQ_ENABLE``, so it follows them in the same cycle.
 
-7. Requests that meet
-=====================
+7. Adaptation
+=============
+
+7.1 Running and update words
+----------------------------
+
+Adaptation and timing recovery share one selection of update words. The
+controls in the following table decide it. With ``SEQ_CTRL.EN`` at 1 the
+sequencer supplies the run, cadence and group values of section 10.1, and
+each group enable is the sequencer's value AND the ``ADAPT_CTRL`` bit. With
+``SEQ_CTRL.EN`` at 0 they come from ``ADAPT_CTRL`` and ``TIMING_CTRL``.
+
+==================  ==========================================  ==================================
+Control             Software mode                               Meaning
+==================  ==========================================  ==================================
+run_a               ``ADAPT_CTRL.RUN``                          adaptation runs (``STATUS.ADAPT_RUN``)
+run_t               ``TIMING_CTRL.RUN``                         timing runs (``STATUS.TIMING_RUN``)
+track               ``ADAPT_CTRL.TRACK``                        tracking cadence and steps
+en_c, en_h, en_l    ``ADAPT_CTRL`` FFE, H1 and LEVEL            group enables
+halt_a              run_a = 0, ``ADAPT_CTRL.FREEZE`` or ``los``  adaptation halted
+halt_t              run_t = 0, ``TIMING_CTRL.HOLD`` or ``los``   timing halted
+==================  ==========================================  ==================================
+
+Let k be the index of a valid word since the datapath reset (the first word
+is k = 0) and t the cycle in which it is on the ADC port. The word is
+selected in cycle t + 2 with the controls held in that cycle. It carries an
+adaptation token if halt_a is 0 and a timing token if halt_t is 0, provided
+that track is 0 or k mod 64 is 0. A word with at least one token is an
+update word. Its selected lanes are n_j = r + j x LANES / 10 for j = 0 to 9,
+where r is the rotation, and r advances by one (modulo LANES / 10) after
+every update word. r is 0 after a datapath reset.
+
+In the rest of this section D is 4 in ``lq_eq_ffe`` and 7 in ``lq_eq_dfe``.
+A token is discarded if its halt control is 1 in any cycle from t + 2 to
+t + D + 2, so loss of signal, ``FREEZE``, ``HOLD`` and stopping act on every
+word in flight at once. The mode of a token (acquisition or tracking) is
+track in cycle t + 2.
+
+7.2 Errors
+----------
+
+For a selected lane n the window is w[i] = x[n + 14 - i], i = 0 to 14, taken
+from the extended vector of its word (section 2.3), so w[P] is the sample of
+the symbol decided in output lane n. y_n is the corrected sample of the
+decision stage (y_n = z_n in ``lq_eq_ffe``, y_n = z_n - h1 x A[a_(n-1)] in
+``lq_eq_dfe`` with the h1 of the word's set), a_n its level and a_(n-1) the
+level of lane n - 1, which for lane 0 is the last level of the previous
+valid word (0 after a datapath reset).
+
+The error is e_n = y_n - L[a_n], with the levels L as held in cycle t + D.
+sgn(v) is +1 for v >= 0 and -1 otherwise.
+
+The adaptation parameters are held in 22-bit signed accumulators. The value
+of a W-bit parameter is R_W(acc) = sat_W(floor((acc + 2^(F - 1)) / 2^F))
+with F = 22 - W, which is W = 9 and F = 13 for the FFE taps and h1 and
+W = 10 and F = 12 for the thresholds and levels. ``LEVELs`` reads R_10 of
+the level accumulator s.
+
+7.3 Updates
+-----------
+
+An adaptation token that is not discarded is applied at the end of cycle
+t + D + 2, so the accumulators hold the new values from cycle t + D + 3. It
+uses the sums of the following table over the ten selected lanes and the
+steps of its mode (``STEP_ACQ`` or ``STEP_TRK``). Step values, group enables,
+the latched main position P and ``SHADOW_GATED`` are taken as held in cycle
+t + D + 2, and L and the thresholds T_j = R_10(acc_T[j]) as held in cycle
+t + D. Every addition saturates to 22 bits, exactly computed first.
+
+=================  ===============================================  ============================
+Accumulator        Update                                           Condition
+=================  ===============================================  ============================
+tap i              acc -= (sum of sgn(e_n) x w_n[i]) x 2^s_c        en_c, i not P, tap i not
+                                                                    gated in ``SHADOW_GATED``
+h1                 acc += (sum of sgn(e_n) x A[a_(n-1)]) x 2^s_h    en_h, ``lq_eq_dfe`` only
+level s            acc += (sum of sgn(e_n) over a_n = s) x 2^s_l    en_l
+threshold j        acc += sgn(m_j - T_j) x 2^s_t, with              en_l
+                   m_j = floor((L_j + L_(j+1)) / 2)
+=================  ===============================================  ============================
+
+Each applied token increments ``UPDATE_COUNT``, whatever its group enables.
+The main tap P is never updated, so the main cursor stays where the cold
+start or software put it.
+
+7.4 Commits
+-----------
+
+An interval counter counts the applied tokens. It is cleared at the cold
+start and in every cycle in which run_a is 0, and it holds while adaptation
+is halted. When an applied token brings it to ``COMMIT_INTVL`` it returns to
+0, and for that token:
+
+1. In cycle t + D + 3, unless halt_a is 1 in that cycle, adaptation writes
+   the shadow set: ``SHADOW_Ci`` = R_9(acc_c[i]) for every tap,
+   ``SHADOW_H1`` = R_9(acc_h) and ``SHADOW_Tj`` = R_10(acc_T[j]), from the
+   accumulators held in that cycle. The shadow set holds them from cycle
+   t + D + 4.
+2. In cycle t + D + 4, unless halt_a is 1 in that cycle, adaptation requests
+   a commit. The request is accepted if no commit is pending or the pending
+   commit is applied in that cycle, and it is dropped otherwise. An
+   accepted request is handled as a software commit accepted in cycle
+   t + D + 4 (section 6.2), with the gate enable G of section 7.5 in place of
+   ``GATE_CTRL.EN``.
+
+A ``COMMIT_INTVL`` of 0 disables adaptation commits and holds the counter at
+zero. An adaptation commit and a pending one may meet in one cycle, so
+commits can be applied to consecutive words.
+
+7.5 Tap gating in tracking
+--------------------------
+
+``ADAPT_STATUS.ACQ_DONE`` is 0 after the cold start and reads 1 from the
+cycle after the first accepted adaptation commit whose token had the
+acquisition mode. The gate enable of an adaptation commit is
+G = ``GATE_CTRL.EN`` AND track AND ``ACQ_DONE`` AND NOT ``RELEASE``, all as
+held in the cycle of the request.
+
+Gated taps are released from time to time, so that a tap whose best value
+grows with a drifting channel is restored. A release counter counts the
+accepted adaptation commits with G = 1. When a commit brings it to
+``GATE_PERIOD``, the counter returns to 0, the commit is evaluated as usual,
+and then the shadow gate flags are cleared as by ``GATE_CLEAR`` written with
+the commit. ``RELEASE`` reads 1 from the cycle after that commit. While it is
+1 the released taps adapt, and commits apply them ungated. It falls in the
+cycle after the applied token that makes the number of tokens applied since
+the release equal to ``GATE_LENGTH`` (a length of 0 acts as 1), so the next
+commit evaluates every tap again. ``GATE_PERIOD`` of 0 disables releases.
+The release counter and ``RELEASE`` are cleared at the cold start.
+
+7.6 Cold start and software writes
+----------------------------------
+
+In the first cycle after a datapath reset the accumulators take the cold
+start: tap P = 128 x 2^13, other taps and h1 at 0, threshold j =
+``THRESH_INITj`` x 2^12 and level s = ``LEVEL_INITs`` x 2^12, with the
+values held in that cycle. ``LEVELs`` reads 0 during the reset and in that
+cycle, and the cold values from the next.
+
+A software write of ``SHADOW_Ci``, ``SHADOW_H1`` or ``SHADOW_Tj`` that is
+accepted also loads the matching accumulator with the written value x 2^F.
+Adaptation therefore continues from a set that software wrote, and its next
+commit does not return to the previous set. A write in the first cycle
+after the reset wins over the cold load of its own accumulator.
+
+8. Timing recovery
+==================
+
+8.1 Detector
+------------
+
+Timing recovery uses the timing tokens of section 7.1. For the ten selected
+lanes of a token it forms the Mueller-Muller output
+
+ted = sum over j of (w_j[P] x A[a_(n_j - 1)] - w_j[P + 1] x A[a_(n_j)])
+
+on the trimmed samples and the final levels, never on the equalized
+samples. Its lock point is where the first pre-cursor and post-cursor of the
+channel are equal, which no FFE or DFE tap changes, so the loop does not
+drift against adaptation.
+
+8.2 Loop
+--------
+
+The loop keeps a 19-bit unsigned phase accumulator PA, whose top 7 bits are
+``phase_code``, and a 20-bit signed integral I. A token that is not
+discarded updates them at the end of cycle t + D + 2 with the gains of its
+mode and ``PHASE_STEP`` (S) as held in that cycle:
+
+1. q = ted >>> KI and I' = sat20(I + q).
+2. d = (ted >>> KP) + I', limited to -S x 2^12 to +S x 2^12.
+3. If PA + d < 0, PA becomes 0 and ``RAIL_LOW`` is set. If PA + d > 2^19 - 1,
+   PA becomes 2^19 - 1 and ``RAIL_HIGH`` is set. Otherwise PA becomes
+   PA + d.
+4. I becomes I', except at a rail where q points beyond it (q < 0 at the low
+   rail, q > 0 at the high rail), where I keeps its value.
+
+Shifts are arithmetic and round toward minus infinity. ``phase_code``
+changes in cycle t + D + 3, and by at most S per update. A higher code
+samples later. A rail bit of ``TIMING_STATUS`` reads 1 from cycle t + D + 3
+and stays until software writes 1 to it, and the ``PHASE_RAIL`` interrupt is
+set for every update that sets a rail bit and reads 1 from cycle t + D + 4.
+
+8.3 Cold start
+--------------
+
+After a datapath reset PA = 64 x 2^12, I = 0 and both rail bits are 0, so
+``phase_code`` is 64 during the reset and after it.
+
+8.4 Hold and code writes
+------------------------
+
+``PHASE_CODE`` reads the code. A write is accepted while run_t is 0 or
+``TIMING_CTRL.HOLD`` is 1, and it sets PA to the written code x 2^12 and I
+to 0 at the end of the access cycle. At that point every timing token in
+flight has been discarded. ``TIMING_INTEG`` reads I.
+
+9. Monitor
+==========
+
+9.1 Error power and histogram
+-----------------------------
+
+Valid word k supplies its monitor lane m = k mod LANES. With y_m, a_m and
+the levels defined as in section 7.2, the error is e = y_m - L[a_m]. While
+``MON_CTRL.EN`` is 1 in cycle t + D, the word adds e^2 to the error power of
+level a_m, one to the count of level a_m, and one to histogram bin
+b = (sat10(y_m) >>> 4) + 32, which saturates at 65535. It also counts toward
+the window.
+
+The window ends with the first word at which its word count is at least
+``MON_WINDOW``.
+That word is included, and then the error powers, counts and bins are copied
+to ``ERRPOWs``, ``ERRCNTs`` and ``HISTb``, the running values are cleared and
+``MON_COUNT`` increments. The copied values are read from cycle t + D + 3,
+where t is the port cycle of the window's last word, so software reads a
+consistent set. While ``MON_CTRL.EN`` is 0 the running values and the window
+count are cleared and the copies keep their values. ``ERRPOWs_HI`` holds bits
+[47:32] of the 48-bit error power. The SNR of level s over a window is
+10 log10(S^2 / (ERRPOWs / ERRCNTs)), where S is the distance between
+adjacent levels in z LSBs.
+
+9.2 PRBS31 checker
+------------------
+
+The checker reads the output bits in the order they are sent: for each valid
+output word, lanes 0 to LANES - 1, and bit 2n + 1 before bit 2n. For bit b_m
+it forms the check c_m = b_m XOR b_(m-28) XOR b_(m-31), where the earlier
+bits may come from earlier output words and are 0 after a datapath reset.
+E is the number of checks of an output word that are 1. A single line bit
+error is therefore counted three times.
+
+``PRBS_STATUS.LOCK`` rises after 4 consecutive words with E = 0 and falls
+after a word with E >= LANES / 2. A word's E is added to the 64-bit
+saturating error count when ``LOCK`` was 1 before the word, so the word that
+breaks lock is counted. For a word on the output port in cycle u, ``LOCK``
+and the count change in cycle u + 4, and ``PRBS_ERR`` is set for a counted
+word with E > 0 and reads 1 from cycle u + 5. While ``PRBS_CTRL.EN`` is 0,
+``LOCK`` is 0, nothing is counted and the run of error-free words starts
+again.
+
+A read of ``PRBS_ERR_LO`` returns bits [31:0] of the count and copies bits
+[63:32] to ``PRBS_ERR_HI``, which returns that copy. ``CMD.PRBS_CLEAR`` in
+access cycle c sets the count to 0. Words on the output port up to cycle
+c - 4 are cleared, and words from cycle c - 3 on are counted.
+
+10. Sequencer
+=============
+
+10.1 Steps
+----------
+
+With ``SEQ_CTRL.EN`` at 1 the sequencer drives the controls of section 7.1
+as the following table gives them, in every cycle from the state held in
+that cycle. In ``lq_eq_ffe`` the DFE step is skipped.
+
+=========  =====  =====  =====  ==============  ===================================
+Step       run_a  run_t  track  Groups          Ends
+=========  =====  =====  =====  ==============  ===================================
+IDLE       0      0      0      none            never
+OFFSET     0      0      0      none            its calibration has ended and
+                                                ``SEQ_LEN_OFFSET`` words counted
+TIMING     1      1      0      LEVEL           ``SEQ_LEN_TIMING`` words counted
+FFE        1      1      0      FFE, LEVEL      ``SEQ_LEN_FFE`` words counted
+DFE        1      1      0      FFE, H1, LEVEL  ``SEQ_LEN_DFE`` words counted
+TRACK      1      1      1      FFE, H1, LEVEL  never
+=========  =====  =====  =====  ==============  ===================================
+
+A step counts the valid words seen at the input register, so a word on the
+port in cycle t is counted in cycle t + 1. A step entered in cycle s (the
+first cycle in which ``SEQ_STATE`` shows it) counts the words on the port
+from cycle s - 1 on. When the word that completes a step's count is on the
+port in cycle t, the next step is entered in cycle t + 2, and a length of 0
+ends the step in its first cycle. On entering OFFSET, and in every later
+cycle of the step until it succeeds, the sequencer starts calibration if
+``STATUS.CAL_BUSY`` is 0, exactly as a ``CMD.CAL_START`` in that cycle. The
+step ends in the first cycle after that start in which ``CAL_BUSY`` is 0 and
+the count is complete, and the next step is entered in the cycle after. A
+completed step sets its ``DONE`` bit from the cycle in which the next step is
+entered. Entering TRACK sets the ``SEQ_DONE`` interrupt, which reads 1 from
+the cycle after.
+
+10.2 Loss of signal
+-------------------
+
+If ``los`` is 1 in cycle x while the step is not IDLE, ``SEQ_STATE.FROZEN``
+reads 1 from cycle x + 1 and the word count holds. Adaptation and timing
+are halted by ``los`` itself (section 7.1). In the first later cycle y with
+``los`` at 0, the sequencer leaves the freeze and enters the restart step in
+cycle y + 1, with a new word count. The restart step is OFFSET if its
+``DONE`` bit is 0, and TIMING otherwise. The committed coefficients, levels
+and phase are kept.
+
+10.3 Start and reset
+--------------------
+
+``CMD.SEQ_START`` is refused while ``SEQ_CTRL.EN`` is 0 or the datapath is in
+reset. Accepted in access cycle c, it clears the ``DONE`` bits and enters
+OFFSET in cycle c + 1. If ``SEQ_CTRL.EN`` and ``SEQ_CTRL.AUTO`` are 1 in the
+first cycle after a datapath reset, the sequencer starts in the same way in
+that cycle. Writing 0 to ``SEQ_CTRL.EN`` returns it to IDLE in the next cycle
+and keeps the ``DONE`` bits. The datapath reset puts it in IDLE with the
+``DONE`` bits at 0, so a soft reset in tracking reruns bring-up from cold
+when ``AUTO`` is set, and tap gating waits for a new acquisition commit
+(section 7.5).
+
+11. Requests that meet
+======================
 
 The following table gives the outcome wherever two requests meet on one
 register or resource. A model can be written from it together with sections
@@ -445,9 +790,10 @@ register or resource. A model can be written from it together with sections
 
    * - Requests
      - Outcome
-   * - Shadow write while adaptation runs
-     - Refused with ``pslverr``. Adaptation is not built, so
-       ``STATUS.ADAPT_RUN`` is 0 and this cannot happen yet.
+   * - Shadow write or ``CMD.COMMIT`` while adaptation runs
+     - Refused with ``pslverr`` while ``STATUS.ADAPT_RUN`` is 1, even while
+       adaptation is halted, so adaptation and software never race on the
+       shadow set.
    * - Shadow write while a commit is pending
      - Refused with ``pslverr``, so the pending set is exactly the shadow set
        at acceptance. Writes are accepted again from the cycle after
@@ -498,3 +844,26 @@ register or resource. A model can be written from it together with sections
    * - ``rst_n`` while the soft datapath reset is active
      - Everything is reset, including ``CTRL.DP_RESET``, so the datapath
        leaves reset together with the register file.
+   * - Adaptation commit request in the cycle ``los`` rises
+     - Dropped (section 7.4), and the active set stays at the last committed
+       set. A commit already pending is applied as usual.
+   * - Adaptation commit request while a commit is pending
+     - Accepted if the pending commit is applied in the same cycle, dropped
+       otherwise.
+   * - ``CMD.GATE_CLEAR`` while adaptation runs
+     - Accepted. The shadow gate flags are cleared and the next adaptation
+       commit evaluates every tap again.
+   * - ``PHASE_CODE`` write while timing recovery runs and is not held
+     - Refused with ``pslverr``.
+   * - ``TIMING_STATUS`` write of 1 in the cycle a rail is reached again
+     - The set wins, and the bit reads 1.
+   * - ``CMD.SEQ_START`` while the sequencer runs or is frozen
+     - Accepted. The ``DONE`` bits are cleared and OFFSET is entered in the
+       next cycle, frozen again if ``los`` is 1.
+   * - ``CMD.PRBS_CLEAR`` against counting
+     - As in section 9.2: words on the output port up to cycle c - 4 are
+       cleared, later words counted.
+   * - Read of ``PRBS_ERR_HI`` without a read of ``PRBS_ERR_LO`` before it
+     - Returns the copy of the last ``PRBS_ERR_LO`` read (0 after reset).
+   * - ``MON_WINDOW`` written below the running word count
+     - The window ends with the next word that the monitor takes.

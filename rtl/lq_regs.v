@@ -75,6 +75,8 @@ module lq_regs #(
   localparam integer REG_STRIDE    = 4;
   localparam integer LANES_FIELD_W = 8;
   localparam integer VERSION_W     = 8;
+  localparam [31:0]  CMD_BUILT     = 32'h0000_000F;
+  localparam [6:0]   IRQ_BUILT     = 7'h0F;
 
   localparam integer LOS_ON_RESET  = LANES * LQ_LOS_ON_PER_LANE;
   localparam integer LOS_OFF_RESET = LANES * LQ_LOS_OFF_PER_LANE;
@@ -237,7 +239,7 @@ module lq_regs #(
   wire cmd_cal_start = pwdata[LQ_CMD_CAL_START];
   wire cmd_gate_clear = pwdata[LQ_CMD_GATE_CLEAR];
 
-  wire cmd_unbuilt = |(pwdata & ~LQ_CMD_BUILT_MASK[LQ_DATA_W-1:0]);
+  wire cmd_unbuilt = |(pwdata & ~CMD_BUILT);
   wire cmd_refused = cmd_unbuilt | (cmd_commit & (coef_pending | adapt_running | dp_rst_active)) |
       (cmd_sat_clear & dp_rst_active) | (cmd_cal_start & (ing_cal_busy | dp_rst_active)) |
       (cmd_gate_clear & dp_rst_active);
@@ -307,7 +309,7 @@ module lq_regs #(
       };
     end else if (apb_write) begin
       if (hit_ctrl) ctrl_dp_reset <= pwdata[LQ_CTRL_DP_RESET];
-      if (hit_irq_enable) irq_enable <= pwdata[LQ_IRQ_N-1:0] & LQ_IRQ_BUILT_MASK;
+      if (hit_irq_enable) irq_enable <= pwdata[LQ_IRQ_N-1:0] & IRQ_BUILT;
       if (hit_los_level) los_level <= pwdata[LQ_LOS_LEVEL_W-1:0];
       if (hit_los_window) los_window <= wdata_los_window;
       if (hit_los_on) los_on <= pwdata[LQ_LOS_COUNT_W-1:0];
@@ -356,7 +358,7 @@ module lq_regs #(
     if (!rst_n) begin
       irq_status <= {LQ_IRQ_N{1'b0}};
     end else begin
-      irq_status <= ((irq_status & ~irq_clear) | irq_set) & LQ_IRQ_BUILT_MASK;
+      irq_status <= ((irq_status & ~irq_clear) | irq_set) & IRQ_BUILT;
     end
   end
 

@@ -64,11 +64,35 @@ localparam integer LQ_SET_W        = LQ_SET_TAG_LSB + LQ_TAG_W;
 // Adaptation, timing and monitor
 // ---------------------------------------------------------------------------
 localparam integer LQ_ACC_W        = 22;
+localparam integer LQ_COEF_FRAC_ACC = LQ_ACC_W - LQ_COEF_W;
+localparam integer LQ_LVL_FRAC_ACC = LQ_ACC_W - LQ_LVL_W;
+localparam integer LQ_LEVELS_W     = LQ_LEVELS * LQ_LVL_W;
 localparam integer LQ_ADAPT_LANES  = 10;
 localparam integer LQ_TRACK_DIV    = 64;
+localparam integer LQ_TRACK_DIV_W  = 6;
+localparam integer LQ_GRAD_W       = 11;
+localparam integer LQ_TED_W        = 13;
 localparam integer LQ_PHASE_W      = 7;
 localparam integer LQ_PHASE_MID    = 64;
+localparam integer LQ_PHASE_FRAC   = 12;
+localparam integer LQ_PHASE_ACC_W  = LQ_PHASE_W + LQ_PHASE_FRAC;
+localparam integer LQ_INTEG_W      = 20;
 localparam integer LQ_HIST_BINS    = 64;
+localparam integer LQ_HIST_BIN_W   = 16;
+localparam integer LQ_ERRPOW_W     = 48;
+localparam integer LQ_ERRCNT_W     = 20;
+localparam integer LQ_PRBS_ERR_W   = 64;
+localparam integer LQ_PRBS_LOCK_RUN = 4;
+
+// Sequencer steps
+localparam [2:0]   LQ_SEQ_IDLE     = 3'd0;
+localparam [2:0]   LQ_SEQ_OFFSET   = 3'd1;
+localparam [2:0]   LQ_SEQ_TIMING   = 3'd2;
+localparam [2:0]   LQ_SEQ_FFE      = 3'd3;
+localparam [2:0]   LQ_SEQ_DFE      = 3'd4;
+localparam [2:0]   LQ_SEQ_TRACK    = 3'd5;
+localparam integer LQ_SEQ_STEP_W   = 3;
+localparam integer LQ_SEQ_DONE_W   = 4;
 
 // ---------------------------------------------------------------------------
 // Pipeline depth, port word to port word
@@ -76,4 +100,10 @@ localparam integer LQ_HIST_BINS    = 64;
 localparam integer LQ_LAT_FFE      = 5;
 localparam integer LQ_LAT_DFE      = 8;
 localparam integer LQ_LOS_DELAY    = 5;
+
+// Decision-stage output, adaptation update and monitor delays from the port
+localparam integer LQ_ERR_FFE      = 4;
+localparam integer LQ_ERR_DFE      = 7;
+localparam integer LQ_UPDATE_DELAY = 2;
+localparam integer LQ_PRBS_DELAY   = 4;
 // verilog_format: on

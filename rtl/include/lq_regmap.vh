@@ -37,7 +37,7 @@ localparam integer LQ_CMD_CAL_START      = 2;
 localparam integer LQ_CMD_GATE_CLEAR     = 3;
 localparam integer LQ_CMD_PRBS_CLEAR     = 4;
 localparam integer LQ_CMD_SEQ_START      = 5;
-localparam integer LQ_CMD_BUILT_MASK     = 32'h0000_000F;
+localparam [31:0]  LQ_CMD_MASK           = 32'h0000_003F;
 
 // IRQ_STATUS and IRQ_ENABLE fields
 localparam integer LQ_IRQ_LOS_SET        = 0;
@@ -48,7 +48,7 @@ localparam integer LQ_IRQ_PHASE_RAIL     = 4;
 localparam integer LQ_IRQ_SEQ_DONE       = 5;
 localparam integer LQ_IRQ_PRBS_ERR       = 6;
 localparam integer LQ_IRQ_N              = 7;
-localparam [6:0]   LQ_IRQ_BUILT_MASK     = 7'h0F;
+localparam [6:0]   LQ_IRQ_MASK           = 7'h7F;
 
 // STATUS fields
 localparam integer LQ_STATUS_LOS         = 0;
@@ -57,6 +57,7 @@ localparam integer LQ_STATUS_DP_RESET    = 2;
 localparam integer LQ_STATUS_PENDING     = 3;
 localparam integer LQ_STATUS_TAG_LSB     = 4;
 localparam integer LQ_STATUS_ADAPT_RUN   = 6;
+localparam integer LQ_STATUS_TIMING_RUN  = 7;
 
 // ---------------------------------------------------------------------------
 // Ingress
@@ -114,7 +115,7 @@ localparam integer LQ_THRESH_INIT1_RESET = 0;
 localparam integer LQ_THRESH_INIT2_RESET = 256;
 
 // ---------------------------------------------------------------------------
-// Adaptation (answers PSLVERR until built)
+// Adaptation
 // ---------------------------------------------------------------------------
 localparam [11:0]  LQ_REG_ADAPT_CTRL     = 12'h200;
 localparam [11:0]  LQ_REG_STEP_ACQ       = 12'h204;
@@ -125,36 +126,96 @@ localparam [11:0]  LQ_REG_LEVEL0         = 12'h220;
 localparam [11:0]  LQ_REG_GATE_PERIOD    = 12'h230;
 localparam [11:0]  LQ_REG_GATE_LENGTH    = 12'h234;
 localparam [11:0]  LQ_REG_UPDATE_COUNT   = 12'h238;
+localparam [11:0]  LQ_REG_ADAPT_STATUS   = 12'h23C;
 
+// ADAPT_CTRL fields
+localparam integer LQ_ADAPT_CTRL_RUN     = 0;
+localparam integer LQ_ADAPT_CTRL_TRACK   = 1;
+localparam integer LQ_ADAPT_CTRL_FREEZE  = 2;
+localparam integer LQ_ADAPT_CTRL_FFE     = 4;
+localparam integer LQ_ADAPT_CTRL_H1      = 5;
+localparam integer LQ_ADAPT_CTRL_LEVEL   = 6;
+
+// STEP_ACQ and STEP_TRK fields, one left shift per group
+localparam integer LQ_STEP_W             = 4;
+localparam integer LQ_STEP_FFE_LSB       = 0;
+localparam integer LQ_STEP_H1_LSB        = 4;
+localparam integer LQ_STEP_LEVEL_LSB     = 8;
+localparam integer LQ_STEP_THRESH_LSB    = 12;
+
+// ADAPT_STATUS fields
+localparam integer LQ_ADAPT_STATUS_ACQ_DONE = 0;
+localparam integer LQ_ADAPT_STATUS_RELEASE  = 1;
+
+localparam integer LQ_INTVL_W            = 16;
+
+localparam [31:0]  LQ_ADAPT_CTRL_RESET   = 32'h0000_0070;
+localparam [31:0]  LQ_STEP_ACQ_RESET     = 32'h0000_8833;
+localparam [31:0]  LQ_STEP_TRK_RESET     = 32'h0000_6611;
+localparam integer LQ_COMMIT_INTVL_RESET = 16;
+localparam integer LQ_GATE_PERIOD_RESET  = 64;
+localparam integer LQ_GATE_LENGTH_RESET  = 256;
 localparam integer LQ_LEVEL_INIT0_RESET  = -384;
 localparam integer LQ_LEVEL_INIT1_RESET  = -128;
 localparam integer LQ_LEVEL_INIT2_RESET  = 128;
 localparam integer LQ_LEVEL_INIT3_RESET  = 384;
 
 // ---------------------------------------------------------------------------
-// Timing recovery (answers PSLVERR until built)
+// Timing recovery
 // ---------------------------------------------------------------------------
 localparam [11:0]  LQ_REG_TIMING_CTRL    = 12'h280;
 localparam [11:0]  LQ_REG_TIMING_GAIN    = 12'h284;
 localparam [11:0]  LQ_REG_PHASE_STEP     = 12'h288;
 localparam [11:0]  LQ_REG_PHASE_CODE     = 12'h28C;
 localparam [11:0]  LQ_REG_TIMING_STATUS  = 12'h290;
+localparam [11:0]  LQ_REG_TIMING_INTEG   = 12'h294;
+
+// TIMING_CTRL fields
+localparam integer LQ_TIMING_CTRL_RUN    = 0;
+localparam integer LQ_TIMING_CTRL_HOLD   = 1;
+
+// TIMING_GAIN fields, right shifts of the detector output
+localparam integer LQ_GAIN_W             = 4;
+localparam integer LQ_GAIN_KP_ACQ_LSB    = 0;
+localparam integer LQ_GAIN_KI_ACQ_LSB    = 4;
+localparam integer LQ_GAIN_KP_TRK_LSB    = 8;
+localparam integer LQ_GAIN_KI_TRK_LSB    = 12;
+
+// TIMING_STATUS fields, write one to clear
+localparam integer LQ_TIMING_RAIL_LOW    = 0;
+localparam integer LQ_TIMING_RAIL_HIGH   = 1;
+
+localparam integer LQ_PHASE_STEP_W       = 4;
+
+localparam [31:0]  LQ_TIMING_GAIN_RESET  = 32'h0000_C6A4;
+localparam integer LQ_PHASE_STEP_RESET   = 1;
 
 // ---------------------------------------------------------------------------
-// Monitor (answers PSLVERR until built)
+// Monitor
 // ---------------------------------------------------------------------------
 localparam [11:0]  LQ_REG_MON_CTRL       = 12'h300;
 localparam [11:0]  LQ_REG_MON_WINDOW     = 12'h304;
 localparam [11:0]  LQ_REG_ERRPOW0_LO     = 12'h308;
 localparam [11:0]  LQ_REG_ERRCNT0        = 12'h328;
+localparam [11:0]  LQ_REG_MON_COUNT      = 12'h338;
 localparam [11:0]  LQ_REG_PRBS_CTRL      = 12'h340;
 localparam [11:0]  LQ_REG_PRBS_STATUS    = 12'h344;
 localparam [11:0]  LQ_REG_PRBS_ERR_LO    = 12'h348;
 localparam [11:0]  LQ_REG_PRBS_ERR_HI    = 12'h34C;
 localparam [11:0]  LQ_REG_HIST0          = 12'h400;
 
+// ERRPOW registers are LO, HI pairs, one pair per level
+localparam integer LQ_ERRPOW_STRIDE      = 8;
+
+localparam integer LQ_MON_CTRL_EN        = 0;
+localparam integer LQ_PRBS_CTRL_EN       = 0;
+localparam integer LQ_PRBS_STATUS_LOCK   = 0;
+
+localparam integer LQ_MON_WINDOW_W       = 20;
+localparam integer LQ_MON_WINDOW_RESET   = 4096;
+
 // ---------------------------------------------------------------------------
-// Sequencer (answers PSLVERR until built)
+// Sequencer
 // ---------------------------------------------------------------------------
 localparam [11:0]  LQ_REG_SEQ_CTRL       = 12'h380;
 localparam [11:0]  LQ_REG_SEQ_STATE      = 12'h384;
@@ -162,4 +223,20 @@ localparam [11:0]  LQ_REG_SEQ_LEN_OFFSET = 12'h388;
 localparam [11:0]  LQ_REG_SEQ_LEN_TIMING = 12'h38C;
 localparam [11:0]  LQ_REG_SEQ_LEN_FFE    = 12'h390;
 localparam [11:0]  LQ_REG_SEQ_LEN_DFE    = 12'h394;
+
+// SEQ_CTRL fields
+localparam integer LQ_SEQ_CTRL_EN        = 0;
+localparam integer LQ_SEQ_CTRL_AUTO      = 1;
+
+// SEQ_STATE fields
+localparam integer LQ_SEQ_STATE_STEP_LSB = 0;
+localparam integer LQ_SEQ_STATE_DONE_LSB = 8;
+localparam integer LQ_SEQ_STATE_FROZEN   = 16;
+
+localparam integer LQ_SEQ_LEN_W          = 24;
+
+localparam integer LQ_SEQ_LEN_OFFSET_RESET = 256;
+localparam integer LQ_SEQ_LEN_TIMING_RESET = 2048;
+localparam integer LQ_SEQ_LEN_FFE_RESET    = 4096;
+localparam integer LQ_SEQ_LEN_DFE_RESET    = 2048;
 // verilog_format: on
