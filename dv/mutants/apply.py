@@ -2,8 +2,9 @@
 # ============================================================================
 # apply.py : apply one drawn fault to a copied RTL file
 # ============================================================================
-"""Replaces the code of one line, keeping its indentation. Exits 1 when the
-line no longer holds the drawn text."""
+"""Replaces the code of one line, keeping its indentation. A line that has
+moved since the draw is found again by its text when exactly one line of the
+file holds it. Exits 1 when the drawn text is gone or ambiguous."""
 
 import sys
 
@@ -12,9 +13,16 @@ def main():
     path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
     with open(path) as handle:
         lines = handle.read().split("\n")
-    code = lines[number - 1].split("//")[0]
-    if code.strip() != old:
-        return 1
+
+    def code_of(index):
+        return lines[index].split("//")[0]
+
+    if number > len(lines) or code_of(number - 1).strip() != old:
+        matches = [i for i in range(len(lines)) if code_of(i).strip() == old]
+        if len(matches) != 1:
+            return 1
+        number = matches[0] + 1
+    code = code_of(number - 1)
     lines[number - 1] = code[:len(code) - len(code.lstrip())] + new
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
