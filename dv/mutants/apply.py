@@ -4,7 +4,7 @@
 # ============================================================================
 """Replaces the code of one line, keeping its indentation. A line that has
 moved since the draw is found again by its text when exactly one line of the
-file holds it. Exits 1 when the drawn text is gone or ambiguous."""
+file holds it, with white space folded. Exits 1 when the drawn text is gone or ambiguous."""
 
 import sys
 
@@ -17,8 +17,12 @@ def main():
     def code_of(index):
         return lines[index].split("//")[0]
 
-    if number > len(lines) or code_of(number - 1).strip() != old:
-        matches = [i for i in range(len(lines)) if code_of(i).strip() == old]
+    # Alignment may change when a file is formatted again
+    def same(index):
+        return code_of(index).split() == old.split()
+
+    if number > len(lines) or not same(number - 1):
+        matches = [i for i in range(len(lines)) if same(i)]
         if len(matches) != 1:
             return 1
         number = matches[0] + 1
