@@ -44,7 +44,7 @@ lint-slang:
 # ----------------------------------------------------------------------------
 test: ffe_unit dfe_unit channel_check tb_test test-alt
 
-formal: formal_dfe
+formal: formal_dfe formal_coef
 
 channels: channel_runs
 
@@ -67,6 +67,7 @@ include dv/unit/ffe/ffe.mk
 include dv/unit/dfe/dfe.mk
 include dv/tb/tb.mk
 include dv/formal/dfe/formal.mk
+include dv/formal/coef/formal.mk
 include dv/channel/channel.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
