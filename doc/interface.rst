@@ -561,8 +561,8 @@ start or software put it.
 
 An interval counter counts the applied tokens. It is cleared at the cold
 start and in every cycle in which run_a is 0, and it holds while adaptation
-is halted. When an applied token brings it to ``COMMIT_INTVL`` it returns to
-0, and for that token:
+is halted. When an applied token brings it to ``COMMIT_INTVL`` or above it
+returns to 0, and for that token:
 
 1. In cycle t + D + 3, unless halt_a is 1 in that cycle, adaptation writes
    the shadow set: ``SHADOW_Ci`` = R_9(acc_c[i]) for every tap,
@@ -571,7 +571,8 @@ is halted. When an applied token brings it to ``COMMIT_INTVL`` it returns to
    t + D + 4.
 2. In cycle t + D + 4, unless halt_a is 1 in that cycle, adaptation requests
    a commit. The request is accepted if no commit is pending or the pending
-   commit is applied in that cycle, and it is dropped otherwise. An
+   commit is applied at the end of that cycle (its word is in the input
+   register), and it is dropped otherwise. An
    accepted request is handled as a software commit accepted in cycle
    t + D + 4 (section 6.2), with the gate enable G of section 7.5 in place of
    ``GATE_CTRL.EN``.
@@ -591,14 +592,15 @@ held in the cycle of the request.
 
 Gated taps are released from time to time, so that a tap whose best value
 grows with a drifting channel is restored. A release counter counts the
-accepted adaptation commits with G = 1. When a commit brings it to
-``GATE_PERIOD``, the counter returns to 0, the commit is evaluated as usual,
+accepted adaptation commits with G = 1 and stops at 65535. When a commit
+brings it to ``GATE_PERIOD`` or above, the counter returns to 0, the commit is evaluated as usual,
 and then the shadow gate flags are cleared as by ``GATE_CLEAR`` written with
 the commit. ``RELEASE`` reads 1 from the cycle after that commit. While it is
 1 the released taps adapt, and commits apply them ungated. It falls in the
-cycle after the applied token that makes the number of tokens applied since
-the release equal to ``GATE_LENGTH`` (a length of 0 acts as 1), so the next
-commit evaluates every tap again. ``GATE_PERIOD`` of 0 disables releases.
+cycle after the applied token that makes the number of tokens applied in
+cycles with ``RELEASE`` at 1 equal to ``GATE_LENGTH`` or above (a length of 0
+acts as 1), so the next commit evaluates every tap again. A ``GATE_PERIOD``
+of 0 disables releases, and the counter goes on counting.
 The release counter and ``RELEASE`` are cleared at the cold start.
 
 7.6 Cold start and software writes
@@ -687,8 +689,9 @@ That word is included, and then the error powers, counts and bins are copied
 to ``ERRPOWs``, ``ERRCNTs`` and ``HISTb``, the running values are cleared and
 ``MON_COUNT`` increments. The copied values are read from cycle t + D + 3,
 where t is the port cycle of the window's last word, so software reads a
-consistent set. While ``MON_CTRL.EN`` is 0 the running values and the window
-count are cleared and the copies keep their values. ``ERRPOWs_HI`` holds bits
+consistent set. ``MON_WINDOW`` is compared as held in cycle t + D. While
+``MON_CTRL.EN`` is 0 the running values and the window count are cleared and
+the copies keep their values. ``ERRPOWs_HI`` holds bits
 [47:32] of the 48-bit error power. The SNR of level s over a window is
 10 log10(S^2 / (ERRPOWs / ERRCNTs)), where S is the distance between
 adjacent levels in z LSBs.
@@ -708,9 +711,11 @@ after a word with E >= LANES / 2. A word's E is added to the 64-bit
 saturating error count when ``LOCK`` was 1 before the word, so the word that
 breaks lock is counted. For a word on the output port in cycle u, ``LOCK``
 and the count change in cycle u + 4, and ``PRBS_ERR`` is set for a counted
-word with E > 0 and reads 1 from cycle u + 5. While ``PRBS_CTRL.EN`` is 0,
-``LOCK`` is 0, nothing is counted and the run of error-free words starts
-again.
+word with E > 0 and reads 1 from cycle u + 5. ``PRBS_CTRL.EN`` is taken as
+held in cycle u. If it is 0 in cycle u, with or without a word, ``LOCK``
+reads 0 from cycle u + 4, nothing is counted and the run of error-free words
+starts again. The bit history advances with every output word whatever
+``EN`` is, and the ``PRBS_ERR_HI`` copy is cleared by the datapath reset.
 
 A read of ``PRBS_ERR_LO`` returns bits [31:0] of the count and copies bits
 [63:32] to ``PRBS_ERR_HI``, which returns that copy. ``CMD.PRBS_CLEAR`` in
@@ -762,7 +767,11 @@ are halted by ``los`` itself (section 7.1). In the first later cycle y with
 ``los`` at 0, the sequencer leaves the freeze and enters the restart step in
 cycle y + 1, with a new word count. The restart step is OFFSET if its
 ``DONE`` bit is 0, and TIMING otherwise. The committed coefficients, levels
-and phase are kept.
+and phase are kept. In a cycle with ``los`` at 1 the step neither counts,
+starts calibration nor ends, so the freeze wins over a step that would end
+in that cycle. A start by ``SEQ_START`` or ``AUTO`` while ``los`` is 1
+enters OFFSET frozen, which is the normal case after a reset because
+``los`` is 1 until the first window with signal.
 
 10.3 Start and reset
 --------------------
