@@ -34,11 +34,12 @@ channel_check: $(CHAN_DIR)/channel_check
 # ----------------------------------------------------------------------------
 # Fixed-coefficient runs on the Verilated tops
 # ----------------------------------------------------------------------------
-CHAN_RUN_SRC := $(abspath $(CHAN_SRC)/channel_runs.cpp $(CHAN_LIB) dv/model/lq_model.cpp)
+CHAN_MODEL   := $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))
+CHAN_RUN_SRC := $(abspath $(CHAN_SRC)/channel_runs.cpp $(CHAN_LIB) $(CHAN_MODEL))
 CHAN_RUN_INC := -I$(abspath $(CHAN_SRC)) -I$(abspath dv/model) -I$(abspath dv/tb) -I$(abspath sw)
 
 define CHAN_RUN_RULE
-$(CHAN_DIR)/$(1)/channel_runs: $(CHAN_SRC)/channel_runs.cpp $(CHAN_LIB) $(CHAN_HDR) dv/model/lq_model.cpp \
+$(CHAN_DIR)/$(1)/channel_runs: $(CHAN_SRC)/channel_runs.cpp $(CHAN_LIB) $(CHAN_HDR) $(CHAN_MODEL) \
     dv/model/lq_model.h dv/tb/lq_harness.h sw/lq_eq_regs.h $(wildcard rtl/*.v rtl/include/*.vh) rtl/lq_eq_$(1).f
 	@mkdir -p $(CHAN_DIR)/$(1)
 	verilator --cc --exe --build -j 1 -O3 -Wno-fatal -Wno-lint -Wno-style \

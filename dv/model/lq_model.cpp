@@ -25,6 +25,7 @@ void LqDatapath::cold_start(int main_pos, const int thresh_init[kThr]) {
   std::fill(extended_.begin(), extended_.end(), 0);
   phase_ = 0;
   carry_ = 0;
+  last_level_ = 0;
 }
 
 // window[k] is extended sample n + k, so tap i reads window[14 - i]
@@ -64,9 +65,11 @@ void LqDatapath::process(const std::vector<int>& raw, LqWord& word) {
 
   // FFE
   for (int n = 0; n < lanes_; ++n) word.z[n] = ffe_z(&extended_[n], active_);
+  word.extended = extended_;
 
   // Decisions
   word.carry_in = carry_;
+  word.previous_level = last_level_;
   int previous = carry_;
   for (int n = 0; n < lanes_; ++n) {
     int z = word.z[n];
@@ -80,6 +83,7 @@ void LqDatapath::process(const std::vector<int>& raw, LqWord& word) {
     word.levels[n] = static_cast<uint8_t>(previous);
   }
   carry_ = dfe_ ? previous : 0;
+  last_level_ = previous;
   word.main_pos = main_pos_;
 
   // History and interleave phase
@@ -90,7 +94,8 @@ void LqDatapath::process(const std::vector<int>& raw, LqWord& word) {
 // ============================================================================
 // Cycle model
 // ============================================================================
-LqModel::LqModel(int lanes, bool dfe) : lanes_(lanes), dfe_(dfe), datapath_(lanes, dfe) {
+LqModel::LqModel(int lanes, bool dfe)
+    : lanes_(lanes), dfe_(dfe), datapath_(lanes, dfe), adapt_(lanes, dfe), seq_(dfe) {
   hard_reset_registers();
   cold_start();
 }
@@ -126,10 +131,30 @@ void LqModel::datapath_reset() {
   dp_unknown_ = false;
   pending_ = false;
   pending_applied_ = false;
-  visible_update_ = false;
+  visible_updates_.clear();
   commit_count_ = 0;
   visible_count_ = 0;
   for (int k = 0; k < kSubAdc; ++k) datapath_.set_trim(k, 0);
+
+  // Loop units, reset from the first cycle of the reset
+  adapt_.clock(LqAdapt::In(), false);
+  timing_.clock(LqTiming::In());
+  seq_.clock(LqSequencer::In());
+  flight_.clear();
+  valid_i1_ = false;
+  loop_unknown_ = false;
+  mon_unknown_ = false;
+  monitor_.reset();
+  mon_copy_ = LqMonitorSums();
+  mon_count_ = 0;
+  mon_copies_.clear();
+  prbs_history_ = 0;
+  prbs_words_.clear();
+  for (int v = 0; v < kPrbsDelay; ++v) {
+    prbs_[v] = LqPrbsState();
+    prbs_hi_copy_[v] = 0;
+  }
+  prbs_unknown_ = false;
 }
 
 void LqModel::cold_start() {
@@ -140,7 +165,7 @@ void LqModel::cold_start() {
   visible_count_ = 0;
   pending_ = false;
   pending_applied_ = false;
-  visible_update_ = false;
+  visible_updates_.clear();
 }
 
 void LqModel::resync_trims(const int trims[kSubAdc]) {
@@ -171,10 +196,10 @@ void LqModel::eval(const In& in, Out& out) {
   // Scheduled state
   update_irq(now);
   if (pending_ && pending_applied_ && now >= pending_apply_cycle_ + 2) pending_ = false;
-  if (visible_update_ && now >= visible_update_cycle_) {
-    visible_active_ = datapath_.active();
-    visible_count_ = commit_count_;
-    visible_update_ = false;
+  while (!visible_updates_.empty() && visible_updates_.front().cycle <= now) {
+    visible_active_ = visible_updates_.front().set;
+    visible_count_ = visible_updates_.front().count;
+    visible_updates_.pop_front();
   }
   while (!los_changes_.empty() && los_changes_.front().first <= now) {
     los_pin_ = los_changes_.front().second;
@@ -184,12 +209,30 @@ void LqModel::eval(const In& in, Out& out) {
     sat_base_ += sat_recent_.front().second;
     sat_recent_.pop_front();
   }
+  while (!mon_copies_.empty() && mon_copies_.front().cycle <= now) {
+    mon_copy_ = mon_copies_.front().sums;
+    ++mon_count_;
+    mon_copies_.pop_front();
+  }
+
+  // State held in this cycle
+  const Registers held = regs_;
+  uint32_t held_gated = 0;
+  for (int i = 0; i < kTaps; ++i)
+    if (shadow_.gated[i]) held_gated |= 1u << i;
+  held_cal_busy_ = cal_busy_;
+  ctl_ = LqSequencer::controls(held.seq_ctrl & kSeqEnable, seq_.step(), held.adapt_ctrl,
+                               held.timing_ctrl, los_pin_, dfe_);
+  loop_writes_ = LoopWrites();
+  if (loop_unknown_) irq_unknown_ |= (1u << kIrqPhaseRail) | (1u << kIrqSeqDone);
 
   // Port outputs
   out = Out();
   out.pready = !reg_reset;
   out.los = los_pin_;
   out.los_known = !trims_unknown_;
+  out.phase_code = timing_.phase_code();
+  out.phase_known = !loop_unknown_;
   while (!outputs_.empty() && outputs_.front().cycle < now) outputs_.pop_front();
   if (!outputs_.empty() && outputs_.front().cycle == now) {
     out.dec_valid = true;
@@ -202,9 +245,12 @@ void LqModel::eval(const In& in, Out& out) {
   out.irq = (irq_status_ & regs_.irq_enable) != 0;
   out.irq_known = out.irq || (uncertain & regs_.irq_enable) == 0;
 
-  // APB access, then the ADC word of this cycle
+  // APB access, the loop units at the edge, then the ADC word of this cycle
   if (in.psel && in.penable && out.pready) apb_access(in, out);
-  if (in.adc_valid && !dp_active_ && in.samples) accept_word(*in.samples);
+  run_loops(held, held_gated);
+  const bool accepted = in.adc_valid && !dp_active_ && in.samples;
+  if (accepted) accept_word(*in.samples);
+  valid_i1_ = accepted;
 
   // Synchronizer flops
   if (in.rst_n) {
@@ -219,6 +265,174 @@ void LqModel::eval(const In& in, Out& out) {
 }
 
 // ----------------------------------------------------------------------------
+// Adaptation, timing recovery, monitor and sequencer
+// ----------------------------------------------------------------------------
+void LqModel::run_loops(const Registers& held, uint32_t held_gated) {
+  const uint64_t now = cycle_;
+  const bool rst_n = !dp_active_;
+  const int delay = decision_delay();
+
+  // Words at I2, F1 and the decision stage
+  while (!flight_.empty() && flight_.front().word.port_cycle + delay < now) flight_.pop_front();
+  Flight* at_i2 = nullptr;
+  Flight* at_f1 = nullptr;
+  Flight* at_dec = nullptr;
+  for (Flight& flight : flight_) {
+    const uint64_t t = flight.word.port_cycle;
+    if (t + 2 == now) at_i2 = &flight;
+    if (t + 3 == now) at_f1 = &flight;
+    if (t + delay == now) at_dec = &flight;
+  }
+
+  // Adaptation inputs
+  LqAdapt::In ain;
+  ain.rst_n = rst_n;
+  ain.ctl = ctl_;
+  ain.cfg.step_acq = held.step_acq;
+  ain.cfg.step_trk = held.step_trk;
+  ain.cfg.commit_intvl = held.commit_intvl;
+  for (int s = 0; s < kLevels; ++s) ain.cfg.level_init[s] = held.level_init[s];
+  for (int j = 0; j < kThr; ++j) ain.cfg.thresh_init[j] = held.thresh_init[j];
+  ain.cfg.gate_en = held.gate_en;
+  ain.cfg.gate_period = held.gate_period;
+  ain.cfg.gate_length = held.gate_length;
+  ain.cfg.main_pos = held.main_pos;
+  ain.main_pos = datapath_.main_pos();
+  ain.shadow_gated = held_gated;
+  ain.shadow_write = loop_writes_.shadow_write;
+  ain.shadow_index = loop_writes_.shadow_index;
+  ain.shadow_data = loop_writes_.shadow_data;
+  if (at_i2) {
+    ain.valid_i2 = true;
+    ain.extended = at_i2->word.extended.data();
+    ain.known_i2 = at_i2->word.known;
+  }
+  int yhat[kAdaptLanes + 1] = {};
+  if (at_dec) {
+    const LqWord& word = at_dec->word;
+    for (int j = 0; j < kAdaptLanes; ++j) yhat[j] = word.yhat[at_dec->sel + j * lanes_ / kAdaptLanes];
+    yhat[kAdaptLanes] = word.yhat[word.index % lanes_];
+    ain.dec_valid = true;
+    ain.dec_level = word.levels.data();
+    ain.dec_yhat = yhat;
+    ain.dec_previous = word.previous_level;
+  }
+  LqAdapt::Out aout;
+  adapt_.outputs(ain, aout);
+  if (at_f1) at_f1->sel = aout.sel_f1;
+
+  // Adaptation commit, accepted as for a software commit, then its shadow write
+  bool commit_accepted = false;
+  if (aout.commit) {
+    commit_accepted = !pending_ || (pending_applied_ && pending_apply_cycle_ + 1 == now);
+    if (commit_accepted) {
+      commit_shadow(aout.gate_enable, held.gate_thresh);
+      if (aout.gate_clear)
+        for (int i = 0; i < kTaps; ++i) shadow_.gated[i] = false;
+    }
+  }
+  if (aout.shadow_write) {
+    for (int i = 0; i < kTaps; ++i) shadow_.coef[i] = aout.shadow_coef[i];
+    if (dfe_) shadow_.h1 = aout.shadow_h1;
+    for (int j = 0; j < kThr; ++j) shadow_.thr[j] = aout.shadow_thr[j];
+  }
+
+  // Timing recovery
+  LqTiming::In tin;
+  tin.rst_n = rst_n;
+  tin.halt_t = ctl_.halt_t;
+  tin.gain = held.timing_gain;
+  tin.phase_step = held.phase_step;
+  tin.phase_write = loop_writes_.phase_write;
+  tin.phase_data = loop_writes_.phase_data;
+  tin.rail_clear = loop_writes_.rail_clear;
+  tin.tim_valid = aout.tim_valid;
+  tin.tim_track = aout.tim_track;
+  std::copy(&aout.tim_x[0][0], &aout.tim_x[0][0] + 2 * kAdaptLanes, &tin.tim_x[0][0]);
+  std::copy(&aout.tim_dec[0][0], &aout.tim_dec[0][0] + 2 * kAdaptLanes, &tin.tim_dec[0][0]);
+  if (timing_.clock(tin)) raise_irq(kIrqPhaseRail, now + 2, now + 2);
+
+  adapt_.clock(ain, commit_accepted);
+  if (adapt_.unknown()) loop_unknown_ = true;
+
+  // Monitor, with the levels held in t + D
+  if (!rst_n) {
+    monitor_.reset();
+  } else if (!held.mon_en) {
+    monitor_.disable();
+  } else if (at_dec) {
+    const LqWord& word = at_dec->word;
+    const int lane = static_cast<int>(word.index % lanes_);
+    if (!word.known || loop_unknown_) mon_unknown_ = true;
+    if (monitor_.take(word.yhat[lane], word.levels[lane], aout.levels, held.mon_window))
+      mon_copies_.push_back({now + 3, monitor_.finished()});
+  }
+
+  if (rst_n) run_prbs(held);
+
+  // Sequencer
+  LqSequencer::In sin;
+  sin.rst_n = rst_n;
+  sin.enable = held.seq_ctrl & kSeqEnable;
+  sin.enable_next = regs_.seq_ctrl & kSeqEnable;
+  sin.auto_start = held.seq_ctrl & kSeqAuto;
+  sin.start = loop_writes_.seq_start;
+  for (int s = 0; s < 4; ++s) sin.length[s] = held.seq_len[s];
+  sin.los = los_pin_;
+  sin.valid_i1 = valid_i1_;
+  sin.cal_busy = held_cal_busy_;
+  LqSequencer::Out sout;
+  seq_.outputs(sin, sout);
+  if (seq_.offset_waits_on_cal(sin) && cal_uncertain()) loop_unknown_ = true;
+  if (trims_unknown_ && rst_n && (seq_.step() != kSeqIdle || ctl_.run_a || ctl_.run_t))
+    loop_unknown_ = true;
+  if (sout.cal_start && !cal_busy_) start_calibration();
+  if (seq_.clock(sin)) raise_irq(kIrqSeqDone, now + 2, now + 2);
+
+  // Software gate clear acts after a commit of the same cycle
+  if (loop_writes_.gate_clear)
+    for (int i = 0; i < kTaps; ++i) shadow_.gated[i] = false;
+}
+
+void LqModel::run_prbs(const Registers& held) {
+  const uint64_t now = cycle_;
+  for (int v = kPrbsDelay - 1; v > 0; --v) prbs_en_held_[v] = prbs_en_held_[v - 1];
+  prbs_en_held_[0] = held.prbs_en;
+
+  // Words up to c - 4 are cleared, the word of c - 3 is counted
+  if (loop_writes_.prbs_clear)
+    for (int v = 0; v < kPrbsDelay; ++v) prbs_[v].count = 0;
+
+  // Lock falls while the checker is off, with or without words
+  for (int v = 0; v < kPrbsDelay; ++v)
+    if (!prbs_en_held_[kPrbsDelay - 1 - v]) LqMonitor::prbs_word(prbs_[v], 0, lanes_, false);
+
+  while (!prbs_words_.empty() && prbs_words_.front().cycle + 3 <= now) {
+    const PrbsWord word = prbs_words_.front();
+    prbs_words_.pop_front();
+    if (word.cycle + 3 != now) continue;
+    if (!word.known) prbs_unknown_ = true;
+    int raised = 0;
+    for (int v = 0; v < kPrbsDelay; ++v)
+      if (LqMonitor::prbs_word(prbs_[v], word.checks, lanes_, prbs_en_held_[kPrbsDelay - 1 - v]))
+        ++raised;
+    if (raised == kPrbsDelay && !prbs_unknown_)
+      raise_irq(kIrqPrbsErr, now + 2, now + 2);
+    else if (raised || prbs_unknown_)
+      irq_unknown_ |= 1u << kIrqPrbsErr;
+  }
+}
+
+bool LqModel::prbs_exact() const {
+  if (prbs_unknown_) return false;
+  for (int v = 1; v < kPrbsDelay; ++v)
+    if (prbs_[v].lock != prbs_[0].lock || prbs_[v].count != prbs_[0].count ||
+        prbs_hi_copy_[v] != prbs_hi_copy_[0])
+      return false;
+  return true;
+}
+
+// ----------------------------------------------------------------------------
 // Words
 // ----------------------------------------------------------------------------
 void LqModel::accept_word(const std::vector<int>& raw) {
@@ -230,8 +444,7 @@ void LqModel::accept_word(const std::vector<int>& raw) {
     ++commit_count_;
     pending_applied_ = true;
     pending_apply_cycle_ = now;
-    visible_update_ = true;
-    visible_update_cycle_ = now + 2;
+    visible_updates_.push_back({now + 2, pending_set_, commit_count_});
   }
 
   LqWord word;
@@ -240,9 +453,14 @@ void LqModel::accept_word(const std::vector<int>& raw) {
   word.index = word_index_++;
   datapath_.process(raw, word);
   word.tag = static_cast<int>(commit_count_ & 3);
-  word.known = !trims_unknown_ && !dp_unknown_;
+  word.known = !trims_unknown_ && !dp_unknown_ && !loop_unknown_;
   dp_unknown_ = false;
-  outputs_.push_back({now + static_cast<uint64_t>(latency()), true, word.known, word.levels});
+  const uint64_t out_cycle = now + static_cast<uint64_t>(latency());
+  outputs_.push_back({out_cycle, true, word.known, word.levels});
+
+  // PRBS checks in the order the bits leave
+  const int checks = LqMonitor::prbs_checks(prbs_history_, word.levels.data(), lanes_);
+  prbs_words_.push_back({out_cycle, checks, word.known});
 
   // Saturation
   uint32_t full_scale = 0;
@@ -283,9 +501,13 @@ void LqModel::accept_word(const std::vector<int>& raw) {
       int x = word.trimmed[n];
       sums[(phase_before + n) % kSubAdc] += (x > 0) - (x < 0);
     }
-    int limit = 1 << regs_.cal_shift;
+    // Trims are exact while no accumulator comes near its limit, whichever
+    // words the engine takes at its start and end
+    const int limit = 1 << regs_.cal_shift;
+    const int margin = 8 * ((lanes_ + kSubAdc - 1) / kSubAdc);
     for (int k = 0; k < kSubAdc; ++k) {
       cal_acc_[k] += sums[k];
+      if (std::abs(cal_acc_[k]) + margin >= limit) trims_unknown_ = true;
       if (cal_acc_[k] >= limit) {
         datapath_.set_trim(k, std::min(63, datapath_.trim(k) + 1));
         cal_acc_[k] = 0;
@@ -303,6 +525,7 @@ void LqModel::accept_word(const std::vector<int>& raw) {
   }
 
   if (word_hook_) word_hook_(word);
+  flight_.push_back({std::move(word), 0});
 }
 
 // ----------------------------------------------------------------------------
@@ -325,6 +548,33 @@ void LqModel::update_irq(uint64_t now) {
 }
 
 bool LqModel::pending_now() const { return pending_; }
+
+// Commit accepted in this cycle, software or adaptation
+void LqModel::commit_shadow(bool gate_enable, int gate_thresh) {
+  const int main_pos = datapath_.main_pos();
+  pending_set_ = shadow_;
+  for (int i = 0; i < kTaps; ++i) {
+    bool gate = gate_enable && i != main_pos &&
+                (shadow_.gated[i] || std::abs(shadow_.coef[i]) < gate_thresh);
+    shadow_.gated[i] = gate;
+    pending_set_.gated[i] = gate;
+    if (gate) pending_set_.coef[i] = 0;
+  }
+  pending_ = true;
+  pending_applied_ = false;
+}
+
+void LqModel::start_calibration() {
+  cal_busy_ = true;
+  cal_left_ = regs_.cal_words;
+  cal_ended_ = false;
+  std::fill(cal_acc_, cal_acc_ + kSubAdc, 0);
+  if (cal_left_ == 0) {
+    cal_busy_ = false;
+    cal_ended_ = true;
+    cal_end_cycle_ = cycle_;
+  }
+}
 
 bool LqModel::cal_uncertain() const {
   if (cal_busy_ && cal_left_ <= 4) return true;
@@ -373,28 +623,21 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
   if (addr == kRegCmd) {
     if (data & ~kCmdBuiltMask) return true;
     bool refused = false;
-    if (data & kCmdCommit) refused |= dp || pending_now();
+    if (data & kCmdCommit) {
+      refused |= dp || pending_now() || ctl_.run_a;
+      if (loop_unknown_) known = false;
+    }
     if (data & kCmdSatClear) refused |= dp;
     if (data & kCmdCalStart) {
       refused |= dp || cal_busy_;
       if (cal_uncertain()) known = false;
     }
     if (data & kCmdGateClear) refused |= dp;
+    if (data & kCmdPrbsClear) refused |= dp;
+    if (data & kCmdSeqStart) refused |= dp || !(regs_.seq_ctrl & kSeqEnable);
     if (refused) return true;
 
-    if (data & kCmdCommit) {
-      const int main_pos = datapath_.main_pos();
-      pending_set_ = shadow_;
-      for (int i = 0; i < kTaps; ++i) {
-        bool gate = regs_.gate_en && i != main_pos &&
-                    (shadow_.gated[i] || std::abs(shadow_.coef[i]) < regs_.gate_thresh);
-        shadow_.gated[i] = gate;
-        pending_set_.gated[i] = gate;
-        if (gate) pending_set_.coef[i] = 0;
-      }
-      pending_ = true;
-      pending_applied_ = false;
-    }
+    if (data & kCmdCommit) commit_shadow(regs_.gate_en, regs_.gate_thresh);
     if (data & kCmdSatClear) {
       sat_cleared_ = true;
       sat_clear_cycle_ = cycle_;
@@ -410,29 +653,23 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
       sat_recent_.clear();
     }
     if (data & kCmdCalStart) {
-      cal_busy_ = true;
-      cal_left_ = regs_.cal_words;
-      cal_ended_ = false;
-      std::fill(cal_acc_, cal_acc_ + kSubAdc, 0);
-      trims_unknown_ = true;
-      if (cal_left_ == 0) {
-        cal_busy_ = false;
-        cal_ended_ = true;
-        cal_end_cycle_ = cycle_;
-        known = false;
-      }
+      start_calibration();
+      if (!cal_busy_) known = false;
     }
-    if (data & kCmdGateClear)
-      for (int i = 0; i < kTaps; ++i) shadow_.gated[i] = false;
+    if (data & kCmdGateClear) loop_writes_.gate_clear = true;
+    if (data & kCmdPrbsClear) loop_writes_.prbs_clear = true;
+    if (data & kCmdSeqStart) loop_writes_.seq_start = true;
     return false;
   }
 
   if (addr == kRegIrqStatus) {
-    for (int bit = 0; bit < 4; ++bit) {
+    for (int bit = 0; bit < kIrqCount; ++bit) {
       if (!((data >> bit) & 1)) continue;
       bool ambiguous = false;
       for (auto it = irq_events_.begin(); it != irq_events_.end();) {
-        if (it->bit == bit && cycle_ + 1 >= it->earliest && cycle_ < it->latest) {
+        // An event of exact cycle is kept, because its set wins over the clear
+        if (it->bit == bit && it->earliest != it->latest && cycle_ + 1 >= it->earliest &&
+            cycle_ < it->latest) {
           ambiguous = true;
           it = irq_events_.erase(it);
         } else {
@@ -507,18 +744,96 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
   // Shadow set
   const bool shadow_h1 = addr == kRegShadowH1 && dfe_;
   if (in_block(addr, kRegShadowC0, kTaps) || shadow_h1 || in_block(addr, kRegShadowT0, kThr)) {
-    if (dp || pending_now()) return true;
-    if (in_block(addr, kRegShadowC0, kTaps))
-      shadow_.coef[(addr - kRegShadowC0) / 4] = sign_extend(data, 9);
-    else if (shadow_h1)
+    if (loop_unknown_) known = false;
+    if (dp || pending_now() || ctl_.run_a) return true;
+    loop_writes_.shadow_write = true;
+    loop_writes_.shadow_data = data;
+    if (in_block(addr, kRegShadowC0, kTaps)) {
+      loop_writes_.shadow_index = static_cast<int>((addr - kRegShadowC0) / 4);
+      shadow_.coef[loop_writes_.shadow_index] = sign_extend(data, 9);
+    } else if (shadow_h1) {
+      loop_writes_.shadow_index = kTaps;
       shadow_.h1 = sign_extend(data, 9);
-    else
+    } else {
+      loop_writes_.shadow_index = kTaps + 1 + static_cast<int>((addr - kRegShadowT0) / 4);
       shadow_.thr[(addr - kRegShadowT0) / 4] = sign_extend(data, 10);
+    }
     return false;
   }
 
+  // Adaptation, timing, monitor and sequencer
+  const int loop = write_loop_register(addr, data);
+  if (loop >= 0) return loop != 0;
+
   // Read-only registers and everything unmapped
   return true;
+}
+
+// Returns -1 for an address outside these units, else pslverr
+int LqModel::write_loop_register(uint32_t addr, uint32_t data) {
+  const bool dp = dp_active_;
+  switch (addr) {
+    case kRegAdaptCtrl:
+      regs_.adapt_ctrl = data & kAdaptCtrlMask;
+      return 0;
+    case kRegStepAcq:
+      regs_.step_acq = data & 0xFFFF;
+      return 0;
+    case kRegStepTrk:
+      regs_.step_trk = data & 0xFFFF;
+      return 0;
+    case kRegCommitIntvl:
+      regs_.commit_intvl = data & 0xFFFF;
+      return 0;
+    case kRegGatePeriod:
+      regs_.gate_period = data & 0xFFFF;
+      return 0;
+    case kRegGateLength:
+      regs_.gate_length = data & 0xFFFF;
+      return 0;
+    case kRegTimingCtrl:
+      regs_.timing_ctrl = data & (kTimingRun | kTimingHold);
+      return 0;
+    case kRegTimingGain:
+      regs_.timing_gain = data & 0xFFFF;
+      return 0;
+    case kRegPhaseStep:
+      regs_.phase_step = data & 0xF;
+      return 0;
+    case kRegPhaseCode:
+      if (dp || (ctl_.run_t && !(regs_.timing_ctrl & kTimingHold))) return 1;
+      loop_writes_.phase_write = true;
+      loop_writes_.phase_data = data & 0x7F;
+      return 0;
+    case kRegTimingStatus:
+      if (dp) return 1;
+      loop_writes_.rail_clear = data & (kRailLow | kRailHigh);
+      return 0;
+    case kRegMonCtrl:
+      regs_.mon_en = data & 1;
+      return 0;
+    case kRegMonWindow:
+      if ((data & 0xFFFFF) == 0) return 1;
+      regs_.mon_window = data & 0xFFFFF;
+      return 0;
+    case kRegPrbsCtrl:
+      regs_.prbs_en = data & 1;
+      return 0;
+    case kRegSeqCtrl:
+      regs_.seq_ctrl = data & (kSeqEnable | kSeqAuto);
+      return 0;
+    default:
+      break;
+  }
+  if (in_block(addr, kRegLevelInit0, kLevels)) {
+    regs_.level_init[(addr - kRegLevelInit0) / 4] = sign_extend(data, 10);
+    return 0;
+  }
+  if (in_block(addr, kRegSeqLen0, dfe_ ? 4 : 3)) {
+    regs_.seq_len[(addr - kRegSeqLen0) / 4] = data & 0xFFFFFF;
+    return 0;
+  }
+  return -1;
 }
 
 void LqModel::apb_read(uint32_t addr, Out& out) {
@@ -562,7 +877,7 @@ void LqModel::apb_read(uint32_t addr, Out& out) {
         if (set.gated[i]) value |= 1u << i;
     } else
       value = visible_count_;
-    if (dp) out.prdata_mask = 0;
+    if (dp || loop_unknown_) out.prdata_mask = 0;
     out.prdata = value;
     return;
   }
@@ -596,9 +911,11 @@ void LqModel::apb_read(uint32_t addr, Out& out) {
     case kRegStatus:
       value = (los_pin_ ? kStatusLos : 0) | (cal_busy_ ? kStatusCalBusy : 0) |
               (dp ? kStatusDpReset : 0) | (pending_now() ? kStatusPending : 0) |
-              ((visible_count_ & 3) << kStatusTagLsb);
+              ((visible_count_ & 3) << kStatusTagLsb) | (ctl_.run_a ? kStatusAdaptRun : 0) |
+              (ctl_.run_t ? kStatusTimingRun : 0);
       if (cal_uncertain()) out.prdata_mask &= ~kStatusCalBusy;
       if (trims_unknown_) out.prdata_mask &= ~kStatusLos;
+      if (loop_unknown_) out.prdata_mask &= ~(kStatusPending | (3u << kStatusTagLsb));
       break;
     case kRegSatCount:
       out.range = true;
@@ -638,9 +955,135 @@ void LqModel::apb_read(uint32_t addr, Out& out) {
         value = field(regs_.thresh_init[(addr - kRegThreshInit0) / 4], 10);
         break;
       }
+      if (read_loop_register(addr, value, out)) break;
       out.pslverr = true;
       out.prdata_mask = 0;
       break;
   }
   out.prdata = value;
+}
+
+// Returns false for an address outside these units
+bool LqModel::read_loop_register(uint32_t addr, uint32_t& value, Out& out) {
+  const bool dp = dp_active_;
+  auto field = [](int v, int width) {
+    return static_cast<uint32_t>(sign_extend(static_cast<uint32_t>(v), width));
+  };
+  bool loop_state = false;
+  bool monitor_state = false;
+  bool prbs_state = false;
+
+  switch (addr) {
+    case kRegAdaptCtrl:
+      value = regs_.adapt_ctrl;
+      break;
+    case kRegStepAcq:
+      value = regs_.step_acq;
+      break;
+    case kRegStepTrk:
+      value = regs_.step_trk;
+      break;
+    case kRegCommitIntvl:
+      value = regs_.commit_intvl;
+      break;
+    case kRegGatePeriod:
+      value = regs_.gate_period;
+      break;
+    case kRegGateLength:
+      value = regs_.gate_length;
+      break;
+    case kRegUpdateCount:
+      value = dp ? 0 : adapt_.update_count();
+      loop_state = true;
+      break;
+    case kRegAdaptStatus:
+      value = dp ? 0 : (adapt_.acq_done() ? kAcqDone : 0) | (adapt_.release() ? kRelease : 0);
+      loop_state = true;
+      break;
+    case kRegTimingCtrl:
+      value = regs_.timing_ctrl;
+      break;
+    case kRegTimingGain:
+      value = regs_.timing_gain;
+      break;
+    case kRegPhaseStep:
+      value = static_cast<uint32_t>(regs_.phase_step);
+      break;
+    case kRegPhaseCode:
+      value = dp ? kPhaseMid : static_cast<uint32_t>(timing_.phase_code());
+      loop_state = true;
+      break;
+    case kRegTimingStatus:
+      value = dp ? 0 : timing_.rails();
+      loop_state = true;
+      break;
+    case kRegTimingInteg:
+      value = dp ? 0 : field(timing_.integral(), 20);
+      loop_state = true;
+      break;
+    case kRegMonCtrl:
+      value = regs_.mon_en ? 1 : 0;
+      break;
+    case kRegMonWindow:
+      value = regs_.mon_window;
+      break;
+    case kRegMonCount:
+      value = dp ? 0 : mon_count_;
+      monitor_state = true;
+      break;
+    case kRegPrbsCtrl:
+      value = regs_.prbs_en ? 1 : 0;
+      break;
+    case kRegPrbsStatus:
+      value = dp ? 0 : (prbs_[0].lock ? 1 : 0);
+      prbs_state = true;
+      break;
+    case kRegPrbsErrLo:
+      value = dp ? 0 : static_cast<uint32_t>(prbs_[0].count);
+      for (int v = 0; v < kPrbsDelay; ++v) prbs_hi_copy_[v] = dp ? 0 : prbs_[v].count >> 32;
+      prbs_state = true;
+      break;
+    case kRegPrbsErrHi:
+      value = dp ? 0 : static_cast<uint32_t>(prbs_hi_copy_[0]);
+      prbs_state = true;
+      break;
+    case kRegSeqCtrl:
+      value = regs_.seq_ctrl;
+      break;
+    case kRegSeqState:
+      value = dp ? 0
+                 : static_cast<uint32_t>(seq_.step()) | (seq_.done() << kSeqDoneLsb) |
+                       (seq_.frozen() ? kSeqFrozen : 0);
+      loop_state = true;
+      break;
+    default:
+      if (in_block(addr, kRegLevelInit0, kLevels)) {
+        value = field(regs_.level_init[(addr - kRegLevelInit0) / 4], 10);
+      } else if (in_block(addr, kRegLevel0, kLevels)) {
+        value = dp ? 0 : field(adapt_.level((addr - kRegLevel0) / 4), 10);
+        loop_state = true;
+      } else if (in_block(addr, kRegSeqLen0, dfe_ ? 4 : 3)) {
+        value = regs_.seq_len[(addr - kRegSeqLen0) / 4];
+      } else if (in_block(addr, kRegErrPow0Lo, 2 * kLevels)) {
+        const int s = static_cast<int>((addr - kRegErrPow0Lo) / 8);
+        const uint64_t power = mon_copy_.power[s];
+        value = dp ? 0 : ((addr - kRegErrPow0Lo) % 8 ? static_cast<uint32_t>(power >> 32) & 0xFFFF
+                                                    : static_cast<uint32_t>(power));
+        monitor_state = true;
+      } else if (in_block(addr, kRegErrCnt0, kLevels)) {
+        value = dp ? 0 : mon_copy_.count[(addr - kRegErrCnt0) / 4];
+        monitor_state = true;
+      } else if (in_block(addr, kRegHist0, kHistBins)) {
+        value = dp ? 0 : mon_copy_.hist[(addr - kRegHist0) / 4];
+        monitor_state = true;
+      } else {
+        return false;
+      }
+      break;
+  }
+
+  if (!dp && ((loop_state && loop_unknown_) || (monitor_state && mon_unknown_) ||
+              (prbs_state && !prbs_exact())))
+    out.prdata_mask = 0;
+  return true;
 }

@@ -22,6 +22,17 @@ constexpr int kLatDfe = 8;
 constexpr int kLosDelay = 5;
 constexpr int kPhaseMid = 64;
 constexpr int kUnity = 128;
+constexpr int kErrFfe = 4;
+constexpr int kErrDfe = 7;
+constexpr int kLevels = 4;
+constexpr int kAdaptLanes = 10;
+constexpr int kTrackDiv = 64;
+constexpr int kAccW = 22;
+constexpr int kPhaseFrac = 12;
+constexpr int kPhaseAccMax = (1 << 19) - 1;
+constexpr int kHistBins = 64;
+constexpr int kPrbsLockRun = 4;
+constexpr int kPrbsDelay = 4;
 
 // clang-format off
 constexpr uint32_t kRegId          = 0x000;
@@ -52,6 +63,35 @@ constexpr uint32_t kRegActiveT0    = 0x1C4;
 constexpr uint32_t kRegActiveGated = 0x1D0;
 constexpr uint32_t kRegShadowGated = 0x1D4;
 constexpr uint32_t kRegCommitCount = 0x1D8;
+constexpr uint32_t kRegAdaptCtrl   = 0x200;
+constexpr uint32_t kRegStepAcq     = 0x204;
+constexpr uint32_t kRegStepTrk     = 0x208;
+constexpr uint32_t kRegCommitIntvl = 0x20C;
+constexpr uint32_t kRegLevelInit0  = 0x210;
+constexpr uint32_t kRegLevel0      = 0x220;
+constexpr uint32_t kRegGatePeriod  = 0x230;
+constexpr uint32_t kRegGateLength  = 0x234;
+constexpr uint32_t kRegUpdateCount = 0x238;
+constexpr uint32_t kRegAdaptStatus = 0x23C;
+constexpr uint32_t kRegTimingCtrl  = 0x280;
+constexpr uint32_t kRegTimingGain  = 0x284;
+constexpr uint32_t kRegPhaseStep   = 0x288;
+constexpr uint32_t kRegPhaseCode   = 0x28C;
+constexpr uint32_t kRegTimingStatus = 0x290;
+constexpr uint32_t kRegTimingInteg = 0x294;
+constexpr uint32_t kRegMonCtrl     = 0x300;
+constexpr uint32_t kRegMonWindow   = 0x304;
+constexpr uint32_t kRegErrPow0Lo   = 0x308;
+constexpr uint32_t kRegErrCnt0     = 0x328;
+constexpr uint32_t kRegMonCount    = 0x338;
+constexpr uint32_t kRegPrbsCtrl    = 0x340;
+constexpr uint32_t kRegPrbsStatus  = 0x344;
+constexpr uint32_t kRegPrbsErrLo   = 0x348;
+constexpr uint32_t kRegPrbsErrHi   = 0x34C;
+constexpr uint32_t kRegSeqCtrl     = 0x380;
+constexpr uint32_t kRegSeqState    = 0x384;
+constexpr uint32_t kRegSeqLen0     = 0x388;
+constexpr uint32_t kRegHist0       = 0x400;
 
 constexpr uint32_t kIdValue        = 0x4C514551;
 constexpr int      kVersionMajor   = 1;
@@ -61,19 +101,45 @@ constexpr uint32_t kCmdCommit      = 1u << 0;
 constexpr uint32_t kCmdSatClear    = 1u << 1;
 constexpr uint32_t kCmdCalStart    = 1u << 2;
 constexpr uint32_t kCmdGateClear   = 1u << 3;
-constexpr uint32_t kCmdBuiltMask   = 0x0F;
+constexpr uint32_t kCmdPrbsClear   = 1u << 4;
+constexpr uint32_t kCmdSeqStart    = 1u << 5;
+constexpr uint32_t kCmdBuiltMask   = 0x3F;
 
 constexpr int      kIrqLosSet      = 0;
 constexpr int      kIrqLosClear    = 1;
 constexpr int      kIrqSat         = 2;
 constexpr int      kIrqCalDone     = 3;
-constexpr uint32_t kIrqBuiltMask   = 0x0F;
+constexpr int      kIrqPhaseRail   = 4;
+constexpr int      kIrqSeqDone     = 5;
+constexpr int      kIrqPrbsErr     = 6;
+constexpr int      kIrqCount       = 7;
+constexpr uint32_t kIrqBuiltMask   = 0x7F;
 
 constexpr uint32_t kStatusLos      = 1u << 0;
 constexpr uint32_t kStatusCalBusy  = 1u << 1;
 constexpr uint32_t kStatusDpReset  = 1u << 2;
 constexpr uint32_t kStatusPending  = 1u << 3;
 constexpr int      kStatusTagLsb   = 4;
+constexpr uint32_t kStatusAdaptRun = 1u << 6;
+constexpr uint32_t kStatusTimingRun = 1u << 7;
+
+constexpr uint32_t kAdaptRun       = 1u << 0;
+constexpr uint32_t kAdaptTrack     = 1u << 1;
+constexpr uint32_t kAdaptFreeze    = 1u << 2;
+constexpr uint32_t kAdaptFfe       = 1u << 4;
+constexpr uint32_t kAdaptH1        = 1u << 5;
+constexpr uint32_t kAdaptLevel     = 1u << 6;
+constexpr uint32_t kAdaptCtrlMask  = 0x77;
+constexpr uint32_t kAcqDone        = 1u << 0;
+constexpr uint32_t kRelease        = 1u << 1;
+constexpr uint32_t kTimingRun      = 1u << 0;
+constexpr uint32_t kTimingHold     = 1u << 1;
+constexpr uint32_t kRailLow        = 1u << 0;
+constexpr uint32_t kRailHigh       = 1u << 1;
+constexpr uint32_t kSeqEnable      = 1u << 0;
+constexpr uint32_t kSeqAuto        = 1u << 1;
+constexpr int      kSeqDoneLsb     = 8;
+constexpr uint32_t kSeqFrozen      = 1u << 16;
 
 constexpr int      kMainPosReset   = 2;
 constexpr int      kGateThreshReset = 4;
@@ -85,6 +151,19 @@ constexpr int      kLosOffPerLane  = 16;
 constexpr int      kCalWordsReset  = 4096;
 constexpr int      kCalShiftReset  = 6;
 constexpr int      kCalShiftMax    = 14;
+constexpr uint32_t kAdaptCtrlReset = 0x70;
+constexpr uint32_t kStepAcqReset   = 0x8833;
+constexpr uint32_t kStepTrkReset   = 0x6611;
+constexpr uint32_t kCommitIntvlReset = 16;
+constexpr int      kLevelInitReset[4] = {-384, -128, 128, 384};
+constexpr uint32_t kGatePeriodReset = 64;
+constexpr uint32_t kGateLengthReset = 256;
+constexpr uint32_t kTimingGainReset = 0xC6A4;
+constexpr int      kPhaseStepReset = 1;
+constexpr uint32_t kMonWindowReset = 4096;
+constexpr uint32_t kSeqLenReset[4] = {256, 2048, 4096, 2048};
+
+enum SeqStep { kSeqIdle = 0, kSeqOffset = 1, kSeqTiming = 2, kSeqFfe = 3, kSeqDfe = 4, kSeqTrack = 5 };
 // clang-format on
 
 inline int sign_extend(uint32_t value, int width) {
@@ -126,7 +205,9 @@ struct LqWord {
   std::vector<int> z;
   std::vector<int> yhat;
   std::vector<uint8_t> levels;
+  std::vector<int> extended;  // history then trimmed lanes, as the FFE read them
   int carry_in = 0;
+  int previous_level = 0;  // last level of the previous valid word
   int tag = 0;
   int main_pos = 0;
   bool known = true;  // false while trims are uncertain (calibration)
@@ -164,8 +245,363 @@ class LqDatapath {
   int trim_[lq::kSubAdc] = {};
   int phase_ = 0;
   int carry_ = 0;
+  int last_level_ = 0;
   std::vector<int> extended_;
   LqCoefSet active_;
+};
+
+// ----------------------------------------------------------------------------
+// Loop units
+// ----------------------------------------------------------------------------
+// The classes below are cycle models of lq_adapt, lq_timing, lq_monitor and
+// lq_seq. LqModel owns one of each and feeds them from its words. A unit
+// testbench can drive one alone through its In struct.
+//
+// Each cycle: outputs(in, out) gives the unit's outputs in that cycle, from
+// the state held and the inputs of the cycle; clock(in, ...) is the edge that
+// ends the cycle. In.rst_n false holds the unit in the datapath reset, and the
+// first cycle with rst_n true is the cold start.
+//
+// Accessors for tests, all of the state held in the next cycle:
+//   LqModel::adapt()      accumulators(), level(s), threshold(j), rotation(),
+//                         update_count(), acq_done(), release(),
+//                         interval_count(), release_count(), release_tokens()
+//   LqModel::timing()     phase_accumulator() (PA), integral() (I), rails(),
+//                         phase_code()
+//   LqModel::monitor()    running(), finished(), window_words()
+//   LqModel::monitor_copy(), monitor_windows()  ERRPOW, ERRCNT, HIST, MON_COUNT
+//   LqModel::prbs(v), prbs_exact()  lock and count, per EN alignment v
+//   LqModel::sequencer()  step(), done(), frozen(), word_count()
+//   LqModel::controls()   effective controls of section 7.1 in the last cycle
+//   LqModel::loops_exact()  false once sequencing or adaptation left what the
+//                         specification fixes; Out.phase_known and the loop
+//                         register masks follow it
+// Pure arithmetic: LqAdapt::round_param, saturate_acc, sign, update;
+// LqTiming::detector, loop; LqMonitor::hist_bin, prbs_checks, prbs_word.
+
+// Effective controls of one cycle
+struct LqControls {
+  bool run_a = false;
+  bool run_t = false;
+  bool track = false;
+  bool en_ffe = false;
+  bool en_h1 = false;
+  bool en_level = false;
+  bool halt_a = true;
+  bool halt_t = true;
+};
+
+// Adaptation settings as lq_adapt receives them
+struct LqAdaptConfig {
+  uint32_t step_acq = lq::kStepAcqReset;
+  uint32_t step_trk = lq::kStepTrkReset;
+  uint32_t commit_intvl = lq::kCommitIntvlReset;
+  int level_init[lq::kLevels] = {lq::kLevelInitReset[0], lq::kLevelInitReset[1],
+                                 lq::kLevelInitReset[2], lq::kLevelInitReset[3]};
+  int thresh_init[lq::kThr] = {lq::kThreshInitReset[0], lq::kThreshInitReset[1],
+                               lq::kThreshInitReset[2]};
+  bool gate_en = false;
+  uint32_t gate_period = lq::kGatePeriodReset;
+  uint32_t gate_length = lq::kGateLengthReset;
+  int main_pos = lq::kMainPosReset;  // MAIN_POS register, read at the cold start
+};
+
+// 22-bit adaptation accumulators
+struct LqAccumulators {
+  int32_t coef[lq::kTaps] = {};
+  int32_t h1 = 0;
+  int32_t level[lq::kLevels] = {};
+  int32_t thr[lq::kThr] = {};
+};
+
+// One selected lane of a token
+struct LqSlot {
+  int window[lq::kTaps] = {};  // w[i] = x[n + 14 - i]
+  int level = 0;               // a_n
+  int previous = 0;            // a_(n-1)
+  int yhat = 0;                // y_n
+};
+
+// ----------------------------------------------------------------------------
+// Adaptation (lq_adapt)
+// ----------------------------------------------------------------------------
+class LqAdapt {
+ public:
+  struct In {
+    bool rst_n = false;
+    LqControls ctl;
+    LqAdaptConfig cfg;
+    int main_pos = lq::kMainPosReset;  // coef_main_pos, latched P
+    uint32_t shadow_gated = 0;         // coef_shadow_gated
+    bool shadow_write = false;         // reg_shadow_wr
+    int shadow_index = 0;              // 0..14 taps, 15 h1, 16..18 T0..T2
+    uint32_t shadow_data = 0;
+    bool valid_i2 = false;
+    const int* extended = nullptr;  // lanes + 14 trimmed samples of the word at I2
+    bool known_i2 = true;           // false: the word is not exactly known
+    bool dec_valid = false;
+    const uint8_t* dec_level = nullptr;  // level of every lane
+    const int* dec_yhat = nullptr;       // slots 0..9, then the monitor lane
+    int dec_previous = 0;
+  };
+
+  struct Out {
+    int sel_f1 = 0;
+    bool shadow_write = false;
+    int shadow_coef[lq::kTaps] = {};
+    int shadow_h1 = 0;
+    int shadow_thr[lq::kThr] = {};
+    bool commit = false;
+    bool gate_enable = false;
+    bool gate_clear = false;
+    int levels[lq::kLevels] = {};
+    uint32_t update_count = 0;
+    bool acq_done = false;
+    bool release = false;
+    bool tim_valid = false;
+    bool tim_track = false;
+    int tim_x[lq::kAdaptLanes][2] = {};    // w_j[P], w_j[P + 1]
+    int tim_dec[lq::kAdaptLanes][2] = {};  // a_(n_j), a_(n_j - 1)
+  };
+
+  LqAdapt(int lanes, bool dfe);
+
+  void outputs(const In& in, Out& out) const;
+  void clock(const In& in, bool accept);
+
+  // Pure arithmetic
+  static int32_t saturate_acc(int64_t value);
+  static int round_param(int32_t acc, int width);
+  static int sign(int value) { return value >= 0 ? 1 : -1; }
+  static void update(LqAccumulators& acc, const LqSlot* slots, const int levels[lq::kLevels],
+                     const int thr[lq::kThr], uint32_t steps, bool en_ffe, bool en_h1,
+                     bool en_level, int main_pos, uint32_t gated, bool dfe);
+  static LqAccumulators cold(const LqAdaptConfig& cfg);
+
+  const LqAccumulators& accumulators() const { return acc_; }
+  int level(int s) const { return round_param(acc_.level[s], 10); }
+  int threshold(int j) const { return round_param(acc_.thr[j], 10); }
+  int rotation() const { return rotation_; }
+  bool update_f1() const { return update_f1_; }  // word at F1 carries a token
+  uint32_t update_count() const { return update_count_; }
+  bool acq_done() const { return acq_done_; }
+  bool release() const { return release_; }
+  uint32_t interval_count() const { return interval_; }
+  uint32_t release_count() const { return release_count_; }
+  uint32_t release_tokens() const { return release_tokens_; }
+  bool unknown() const { return unknown_; }
+  int delay() const { return delay_; }
+
+  // Decision-stage input without a word at I2, or the reverse
+  int protocol_errors() const { return protocol_errors_; }
+
+ private:
+  struct Entry {
+    uint64_t selected = 0;  // cycle t + 2
+    bool update = false;
+    bool adapt = false;
+    bool timing = false;
+    bool track = false;
+    bool known = true;
+    bool decided = false;
+    int rotation = 0;
+    LqSlot slots[lq::kAdaptLanes];
+    int levels[lq::kLevels] = {};
+    int thr[lq::kThr] = {};
+  };
+
+  struct Scheduled {
+    uint64_t cycle;
+    bool track;
+  };
+
+  void reset();
+  bool gate_enable(const In& in) const;
+
+  int lanes_;
+  bool dfe_;
+  int delay_;
+  uint64_t cycle_ = 0;
+  bool in_reset_ = true;
+
+  LqAccumulators acc_;
+  int rotation_ = 0;
+  int sel_f1_ = 0;
+  bool update_f1_ = false;
+  uint64_t words_ = 0;
+  uint32_t update_count_ = 0;
+  uint32_t interval_ = 0;
+  uint32_t release_count_ = 0;
+  uint32_t release_tokens_ = 0;
+  bool acq_done_ = false;
+  bool release_ = false;
+  bool unknown_ = false;
+  int protocol_errors_ = 0;
+
+  std::deque<Entry> entries_;
+  std::deque<Scheduled> shadow_writes_;
+  std::deque<Scheduled> commits_;
+
+  bool tim_valid_ = false;
+  bool tim_track_ = false;
+  int tim_x_[lq::kAdaptLanes][2] = {};
+  int tim_dec_[lq::kAdaptLanes][2] = {};
+};
+
+// ----------------------------------------------------------------------------
+// Timing recovery (lq_timing)
+// ----------------------------------------------------------------------------
+class LqTiming {
+ public:
+  struct In {
+    bool rst_n = false;
+    bool halt_t = true;
+    uint32_t gain = lq::kTimingGainReset;
+    int phase_step = lq::kPhaseStepReset;
+    bool phase_write = false;  // accepted PHASE_CODE write
+    uint32_t phase_data = 0;
+    unsigned rail_clear = 0;  // accepted TIMING_STATUS write, bit k for rail k
+    bool tim_valid = false;
+    bool tim_track = false;
+    int tim_x[lq::kAdaptLanes][2] = {};
+    int tim_dec[lq::kAdaptLanes][2] = {};
+  };
+
+  struct Out {
+    int phase_code = lq::kPhaseMid;
+    unsigned rails = 0;
+    bool rail_event = false;
+    int integral = 0;
+  };
+
+  LqTiming() { reset(); }
+
+  void outputs(Out& out) const;
+  // Returns true for an update that reached a rail
+  bool clock(const In& in);
+
+  // Pure arithmetic
+  static int detector(const int x[][2], const int dec[][2]);
+  // Returns the rail bits reached by the update
+  static unsigned loop(int& pa, int& integral, int ted, int kp, int ki, int step);
+
+  int phase_accumulator() const { return pa_; }
+  int integral() const { return integral_; }
+  unsigned rails() const { return rails_; }
+  int phase_code() const { return pa_ >> lq::kPhaseFrac; }
+
+ private:
+  void reset();
+
+  int pa_ = 0;
+  int integral_ = 0;
+  unsigned rails_ = 0;
+  bool event_ = false;
+  bool token_valid_ = false;
+  bool token_track_ = false;
+  int ted_ = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Monitor and PRBS checker (lq_monitor)
+// ----------------------------------------------------------------------------
+struct LqMonitorSums {
+  uint64_t power[lq::kLevels] = {};
+  uint32_t count[lq::kLevels] = {};
+  uint16_t hist[lq::kHistBins] = {};
+};
+
+struct LqPrbsState {
+  int run = 0;
+  bool lock = false;
+  uint64_t count = 0;
+};
+
+class LqMonitor {
+ public:
+  LqMonitor() = default;
+
+  void reset();
+  // MON_CTRL.EN at 0 in a cycle
+  void disable();
+  // One word at the decision stage. Returns true when it ends a window; the
+  // finished sums are then in finished().
+  bool take(int yhat, int level, const int levels[lq::kLevels], uint32_t window);
+
+  const LqMonitorSums& running() const { return running_; }
+  const LqMonitorSums& finished() const { return finished_; }
+  uint32_t window_words() const { return words_; }
+
+  // Pure arithmetic
+  static int error(int yhat, int level, const int levels[lq::kLevels]) {
+    return yhat - levels[level];
+  }
+  static int hist_bin(int yhat) { return (lq::sat10(yhat) >> 4) + 32; }
+  // Checks of one output word; history holds the last 31 bits, newest in bit 0
+  static int prbs_checks(uint32_t& history, const uint8_t* levels, int lanes);
+  // Lock and count after one word with the given checks. Returns true for a
+  // counted word with errors.
+  static bool prbs_word(LqPrbsState& state, int checks, int lanes, bool enable);
+
+ private:
+  LqMonitorSums running_;
+  LqMonitorSums finished_;
+  uint32_t words_ = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Sequencer (lq_seq)
+// ----------------------------------------------------------------------------
+class LqSequencer {
+ public:
+  struct In {
+    bool rst_n = false;
+    bool enable = false;       // SEQ_CTRL.EN held in the cycle
+    bool enable_next = false;  // SEQ_CTRL.EN after a write in the cycle
+    bool auto_start = false;
+    bool start = false;  // accepted CMD.SEQ_START
+    uint32_t length[4] = {};
+    bool los = true;
+    bool valid_i1 = false;
+    bool cal_busy = false;
+  };
+
+  struct Out {
+    bool cal_start = false;
+    int step = lq::kSeqIdle;
+    unsigned done = 0;
+    bool frozen = false;
+  };
+
+  explicit LqSequencer(bool dfe) : dfe_(dfe) {}
+
+  void outputs(const In& in, Out& out) const;
+  // Returns true in the cycle whose edge enters TRACK
+  bool clock(const In& in);
+
+  // Controls of section 7.1 from the step held in a cycle
+  static LqControls controls(bool seq_enable, int step, uint32_t adapt_ctrl,
+                             uint32_t timing_ctrl, bool los, bool dfe);
+
+  int step() const { return step_; }
+  unsigned done() const { return done_; }
+  bool frozen() const { return frozen_; }
+  uint32_t word_count() const { return count_; }
+  bool cal_started() const { return cal_started_; }
+  // The step would end in this cycle if calibration were idle
+  bool offset_waits_on_cal(const In& in) const;
+
+ private:
+  void enter(int step);
+  int next_step(int step) const;
+
+  bool dfe_;
+  bool in_reset_ = true;
+  int step_ = lq::kSeqIdle;
+  unsigned done_ = 0;
+  bool frozen_ = false;
+  uint32_t count_ = 0;
+  bool cal_started_ = false;
 };
 
 // ----------------------------------------------------------------------------
@@ -204,6 +640,7 @@ class LqModel {
     bool irq = false;
     bool irq_known = true;
     int phase_code = lq::kPhaseMid;
+    bool phase_known = true;
   };
 
   LqModel(int lanes, bool dfe);
@@ -226,6 +663,21 @@ class LqModel {
   const LqCoefSet& shadow() const { return shadow_; }
   uint32_t commit_count() const { return commit_count_; }
   bool commit_pending() const { return pending_; }
+
+  // Loop units and the controls held in the last cycle
+  const LqAdapt& adapt() const { return adapt_; }
+  const LqTiming& timing() const { return timing_; }
+  const LqMonitor& monitor() const { return monitor_; }
+  const LqSequencer& sequencer() const { return seq_; }
+  const LqControls& controls() const { return ctl_; }
+  bool loops_exact() const { return !loop_unknown_; }
+  // Monitor copies as registers read them, and MON_COUNT
+  const LqMonitorSums& monitor_copy() const { return mon_copy_; }
+  uint32_t monitor_windows() const { return mon_count_; }
+  // PRBS state as read in this cycle; variant v samples PRBS_CTRL.EN in cycle
+  // u + v for a word on the output port in cycle u
+  const LqPrbsState& prbs(int variant = 0) const { return prbs_[variant]; }
+  bool prbs_exact() const;
 
   // Next scheduled change of the los port, if any
   bool next_los_change(uint64_t& cycle, bool& value) const {
@@ -250,6 +702,52 @@ class LqModel {
     bool gate_en = false;
     int thresh_init[lq::kThr] = {lq::kThreshInitReset[0], lq::kThreshInitReset[1],
                                  lq::kThreshInitReset[2]};
+    uint32_t adapt_ctrl = lq::kAdaptCtrlReset;
+    uint32_t step_acq = lq::kStepAcqReset;
+    uint32_t step_trk = lq::kStepTrkReset;
+    uint32_t commit_intvl = lq::kCommitIntvlReset;
+    int level_init[lq::kLevels] = {lq::kLevelInitReset[0], lq::kLevelInitReset[1],
+                                   lq::kLevelInitReset[2], lq::kLevelInitReset[3]};
+    uint32_t gate_period = lq::kGatePeriodReset;
+    uint32_t gate_length = lq::kGateLengthReset;
+    uint32_t timing_ctrl = 0;
+    uint32_t timing_gain = lq::kTimingGainReset;
+    int phase_step = lq::kPhaseStepReset;
+    bool mon_en = false;
+    uint32_t mon_window = lq::kMonWindowReset;
+    bool prbs_en = false;
+    uint32_t seq_ctrl = 0;
+    uint32_t seq_len[4] = {lq::kSeqLenReset[0], lq::kSeqLenReset[1], lq::kSeqLenReset[2],
+                           lq::kSeqLenReset[3]};
+  };
+
+  // Writes of the access cycle that act on the loop units at its edge
+  struct LoopWrites {
+    bool shadow_write = false;
+    int shadow_index = 0;
+    uint32_t shadow_data = 0;
+    bool gate_clear = false;
+    bool phase_write = false;
+    uint32_t phase_data = 0;
+    unsigned rail_clear = 0;
+    bool prbs_clear = false;
+    bool seq_start = false;
+  };
+
+  struct Flight {
+    LqWord word;
+    int sel = 0;
+  };
+
+  struct PrbsWord {
+    uint64_t cycle;  // output port cycle u
+    int checks;
+    bool known;
+  };
+
+  struct MonitorCopy {
+    uint64_t cycle;  // first cycle it is read
+    LqMonitorSums sums;
   };
 
   struct IrqEvent {
@@ -277,6 +775,13 @@ class LqModel {
   bool pending_now() const;
   bool cal_uncertain() const;
   void sat_range(uint64_t access, uint32_t& low, uint32_t& high) const;
+  void commit_shadow(bool gate_enable, int gate_thresh);
+  void start_calibration();
+  void run_loops(const Registers& held, uint32_t held_gated);
+  void run_prbs(const Registers& held);
+  bool read_loop_register(uint32_t addr, uint32_t& value, Out& out);
+  int write_loop_register(uint32_t addr, uint32_t data);
+  int decision_delay() const { return dfe_ ? lq::kErrDfe : lq::kErrFfe; }
 
   int lanes_;
   bool dfe_;
@@ -305,8 +810,36 @@ class LqModel {
   LqCoefSet visible_active_;
   uint32_t commit_count_ = 0;
   uint32_t visible_count_ = 0;
-  bool visible_update_ = false;
-  uint64_t visible_update_cycle_ = 0;
+  struct VisibleSet {
+    uint64_t cycle;
+    LqCoefSet set;
+    uint32_t count;
+  };
+  std::deque<VisibleSet> visible_updates_;
+
+  // Loop units
+  LqAdapt adapt_;
+  LqTiming timing_;
+  LqMonitor monitor_;
+  LqSequencer seq_;
+  LqControls ctl_;
+  LoopWrites loop_writes_;
+  std::deque<Flight> flight_;
+  bool valid_i1_ = false;
+  bool loop_unknown_ = false;
+
+  // Monitor copies and PRBS checker
+  LqMonitorSums mon_copy_;
+  uint32_t mon_count_ = 0;
+  std::deque<MonitorCopy> mon_copies_;
+  uint32_t prbs_history_ = 0;
+  std::deque<PrbsWord> prbs_words_;
+  bool prbs_en_held_[lq::kPrbsDelay] = {};  // PRBS_CTRL.EN of this and the last three cycles
+  LqPrbsState prbs_[lq::kPrbsDelay];
+  uint64_t prbs_hi_copy_[lq::kPrbsDelay] = {};
+  bool prbs_unknown_ = false;
+  bool mon_unknown_ = false;
+  bool held_cal_busy_ = false;
 
   // Words in flight and port outputs
   std::deque<Scheduled> outputs_;

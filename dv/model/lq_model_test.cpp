@@ -74,6 +74,42 @@ struct Driver {
     rst_n = true;
     read(kRegId);
   }
+
+  // Accesses whose access cycle is the given cycle
+  void idle_until(uint64_t cycle) {
+    while (model.cycle() < cycle) step();
+  }
+  bool access_at(uint64_t cycle, bool write, uint32_t addr, uint32_t& data) {
+    idle_until(cycle - 1);
+    return access(write, addr, data);
+  }
+  uint32_t read_at(uint64_t cycle, uint32_t addr) {
+    uint32_t data = 0;
+    access_at(cycle, false, addr, data);
+    return data;
+  }
+  bool write_at(uint64_t cycle, uint32_t addr, uint32_t data) {
+    return access_at(cycle, true, addr, data);
+  }
+
+  // One valid word in the next cycle, returning its port cycle
+  uint64_t word(std::mt19937& rng) {
+    for (int& x : samples) x = std::uniform_int_distribution<int>(-64, 63)(rng);
+    valid = true;
+    const uint64_t cycle = model.cycle();
+    step();
+    valid = false;
+    return cycle;
+  }
+
+  // los low and kept low: one-word windows that never rise again
+  void los_off(std::mt19937& rng) {
+    write(kRegLosWindow, 1);
+    write(kRegLosOff, 1);
+    write(kRegLosOn, 0);
+    word(rng);
+    for (int i = 0; i < 8; ++i) step();
+  }
 };
 
 // Flat serial equalizer over a trimmed stream
@@ -250,14 +286,536 @@ void test_calibration(int lanes, int words, int shift, uint32_t seed) {
         "worst error " + std::to_string(worst));
 }
 
+// ----------------------------------------------------------------------------
+// Adaptation arithmetic
+// ----------------------------------------------------------------------------
+void test_adapt_arithmetic() {
+  check(LqAdapt::round_param(1 << 20, 9) == 128, "R9 of unity");
+  check(LqAdapt::round_param(4095, 9) == 0 && LqAdapt::round_param(4096, 9) == 1,
+        "R9 rounds half up");
+  check(LqAdapt::round_param(-4096, 9) == 0 && LqAdapt::round_param(-4097, 9) == -1,
+        "R9 of negative halves");
+  check(LqAdapt::round_param((1 << 21) - 1, 9) == 255, "R9 saturates high");
+  check(LqAdapt::round_param(-(1 << 21), 9) == -256, "R9 at the low end");
+  check(LqAdapt::round_param(-(1 << 21), 10) == -512 && LqAdapt::round_param(2047, 10) == 0 &&
+            LqAdapt::round_param(2048, 10) == 1,
+        "R10");
+  check(LqAdapt::saturate_acc(1 << 21) == (1 << 21) - 1 &&
+            LqAdapt::saturate_acc(-(1 << 21) - 1) == -(1 << 21),
+        "22-bit saturation");
+
+  LqAdaptConfig cfg;
+  cfg.main_pos = 3;
+  LqAccumulators cold = LqAdapt::cold(cfg);
+  check(cold.coef[3] == 128 * 8192 && cold.coef[2] == 0 && cold.thr[0] == -256 * 4096 &&
+            cold.level[3] == 384 * 4096 && cold.h1 == 0,
+        "cold start");
+
+  // Ten slots at level 2 with y = 10: e = 10 - 128 < 0 on every lane
+  LqSlot slots[kAdaptLanes];
+  for (int j = 0; j < kAdaptLanes; ++j) {
+    for (int i = 0; i < kTaps; ++i) slots[j].window[i] = i + 1;
+    slots[j].level = 2;
+    slots[j].previous = 0;
+    slots[j].yhat = 10;
+  }
+  const int levels[4] = {-384, -128, 128, 384};
+  const int thr[3] = {-256, 5, 256};
+  LqAccumulators acc;
+  LqAdapt::update(acc, slots, levels, thr, 0x4523, true, true, true, 2, 1u << 7, true);
+  check(acc.coef[0] == 10 * 1 * 8 && acc.coef[14] == 10 * 15 * 8, "tap update -(sum) x 2^s_c");
+  check(acc.coef[2] == 0, "main tap never updated");
+  check(acc.coef[7] == 0, "gated tap not updated");
+  check(acc.h1 == 30 * 4, "h1 update sum of sgn x A[a_(n-1)] x 2^s_h");
+  check(acc.level[2] == -10 * 32 && acc.level[0] == 0, "level update");
+  check(acc.thr[0] == 16 && acc.thr[1] == -16 && acc.thr[2] == 16,
+        "threshold update toward the level middle, sgn(0) = +1");
+
+  LqAccumulators no_dfe;
+  LqAdapt::update(no_dfe, slots, levels, thr, 0x4523, true, true, false, 2, 0, false);
+  check(no_dfe.h1 == 0 && no_dfe.coef[0] == 80 && no_dfe.level[2] == 0 && no_dfe.thr[0] == 0,
+        "h1 only in the DFE, groups by their enables");
+
+  // Middle of an odd negative sum rounds down: floor(-513 / 2) = -257
+  const int odd[4] = {-385, -128, 128, 384};
+  const int at_middle[3] = {-256, 0, 256};
+  LqAccumulators middle;
+  LqAdapt::update(middle, slots, odd, at_middle, 0, false, false, true, 2, 0, false);
+  check(middle.thr[0] == -1, "floor of the level middle");
+
+  // Saturation in one update: 630 x 2^15 is above 2^21
+  for (int j = 0; j < kAdaptLanes; ++j)
+    for (int i = 0; i < kTaps; ++i) slots[j].window[i] = 63;
+  LqAccumulators full;
+  LqAdapt::update(full, slots, levels, thr, 0x000F, true, false, false, 2, 0, false);
+  check(full.coef[0] == (1 << 21) - 1, "tap accumulator saturates");
+  for (int j = 0; j < kAdaptLanes; ++j) slots[j].yhat = 200;
+  full.coef[0] = -(1 << 21) + 5;
+  LqAdapt::update(full, slots, levels, thr, 0x0000, true, false, false, 2, 0, false);
+  check(full.coef[0] == -(1 << 21), "tap accumulator saturates low");
+}
+
+// ----------------------------------------------------------------------------
+// Timing loop arithmetic
+// ----------------------------------------------------------------------------
+void test_timing_arithmetic() {
+  int x[kAdaptLanes][2];
+  int dec[kAdaptLanes][2];
+  for (int j = 0; j < kAdaptLanes; ++j) {
+    x[j][0] = 10;
+    x[j][1] = -5;
+    dec[j][0] = 3;
+    dec[j][1] = 0;
+  }
+  check(LqTiming::detector(x, dec) == -150, "Mueller-Muller sum");
+
+  int pa = 64 << 12;
+  int integral = 0;
+  unsigned rail = LqTiming::loop(pa, integral, -150, 4, 10, 1);
+  check(rail == 0 && integral == -1 && pa == (64 << 12) - 11, "loop step, shifts floor");
+
+  pa = 5;
+  integral = 0;
+  rail = LqTiming::loop(pa, integral, -3840, 0, 0, 15);
+  check(rail == kRailLow && pa == 0 && integral == 0, "low rail holds the integral");
+
+  pa = kPhaseAccMax - 10;
+  integral = 0;
+  rail = LqTiming::loop(pa, integral, 3000, 0, 15, 1);
+  check(rail == kRailHigh && pa == kPhaseAccMax && integral == 0, "high rail, q = 0");
+  pa = kPhaseAccMax - 10;
+  integral = 7;
+  rail = LqTiming::loop(pa, integral, 3000, 0, 0, 1);
+  check(rail == kRailHigh && integral == 7, "high rail holds a rising integral");
+
+  pa = 64 << 12;
+  integral = (1 << 19) - 11;
+  LqTiming::loop(pa, integral, 100, 15, 0, 1);
+  check(integral == (1 << 19) - 1 && pa == (64 << 12) + 4096, "integral saturates, d limited");
+  pa = 64 << 12;
+  integral = 0;
+  LqTiming::loop(pa, integral, -3000, 0, 15, 0);
+  check(pa == 64 << 12 && integral == -1, "step 0 holds the phase");
+}
+
+// ----------------------------------------------------------------------------
+// Monitor and PRBS arithmetic
+// ----------------------------------------------------------------------------
+// Levels of a PRBS31 stream, bit pairs sent first-high, from x^31 + x^28 + 1
+std::vector<uint8_t> prbs_levels(uint64_t& state, int lanes) {
+  static const uint8_t level_of_gray[4] = {0, 1, 3, 2};
+  std::vector<uint8_t> levels(lanes);
+  for (int n = 0; n < lanes; ++n) {
+    unsigned pair = 0;
+    for (int b = 0; b < 2; ++b) {
+      const unsigned bit = ((state >> 27) ^ (state >> 30)) & 1;
+      state = ((state << 1) | bit) & 0x7FFFFFFFu;
+      pair = (pair << 1) | bit;
+    }
+    levels[n] = level_of_gray[pair];
+  }
+  return levels;
+}
+
+void test_monitor_arithmetic() {
+  check(LqMonitor::hist_bin(-600) == 0 && LqMonitor::hist_bin(511) == 63 &&
+            LqMonitor::hist_bin(-1) == 31 && LqMonitor::hist_bin(15) == 32 &&
+            LqMonitor::hist_bin(16) == 33,
+        "histogram bins");
+
+  LqMonitor monitor;
+  const int levels[4] = {-384, -128, 128, 384};
+  check(!monitor.take(130, 2, levels, 2), "window open after one word");
+  check(monitor.take(-400, 0, levels, 2), "window ends at its count");
+  check(monitor.finished().power[2] == 4 && monitor.finished().power[0] == 256 &&
+            monitor.finished().count[2] == 1 && monitor.finished().hist[LqMonitor::hist_bin(130)] == 1,
+        "error power and counts of a window");
+  check(monitor.running().count[2] == 0 && monitor.window_words() == 0, "running sums cleared");
+
+  // A clean stream locks after four words; one flipped bit counts three times
+  const int lanes = 20;
+  uint64_t lfsr = 0x5A5A5A5Au & 0x7FFFFFFF;
+  uint32_t history = 0;
+  LqPrbsState state;
+  std::vector<int> checks;
+  for (int w = 0; w < 8; ++w) {
+    std::vector<uint8_t> word = prbs_levels(lfsr, lanes);
+    checks.push_back(LqMonitor::prbs_checks(history, word.data(), lanes));
+    LqMonitor::prbs_word(state, checks.back(), lanes, true);
+    if (w == 1) check(checks.back() == 0, "no checks after 31 bits");
+  }
+  check(checks[0] > 0, "first word checks against a cleared history");
+  check(state.lock && state.count == 0, "lock after clean words");
+  std::vector<uint8_t> word = prbs_levels(lfsr, lanes);
+  word[2] ^= 1;  // Gray 01 <-> 11 differs in the first bit of lane 2
+  int errors = LqMonitor::prbs_checks(history, word.data(), lanes);
+  std::vector<uint8_t> next = prbs_levels(lfsr, lanes);
+  errors += LqMonitor::prbs_checks(history, next.data(), lanes);
+  check(errors == 3, "one line error gives three checks", std::to_string(errors));
+
+  LqPrbsState lock_test;
+  for (int w = 0; w < 3; ++w) LqMonitor::prbs_word(lock_test, 0, lanes, true);
+  check(!lock_test.lock, "no lock after three words");
+  LqMonitor::prbs_word(lock_test, 0, lanes, true);
+  check(lock_test.lock, "lock after four words");
+  check(LqMonitor::prbs_word(lock_test, 9, lanes, true) && lock_test.lock && lock_test.count == 9,
+        "errors below LANES / 2 keep lock and count");
+  LqMonitor::prbs_word(lock_test, 10, lanes, true);
+  check(!lock_test.lock && lock_test.count == 19, "the word that breaks lock is counted");
+  LqMonitor::prbs_word(lock_test, 50, lanes, true);
+  check(lock_test.count == 19, "no count without lock");
+  lock_test.count = ~uint64_t(0) - 2;
+  lock_test.lock = true;
+  LqMonitor::prbs_word(lock_test, 5, lanes, true);
+  check(lock_test.count == ~uint64_t(0), "count saturates");
+  LqMonitor::prbs_word(lock_test, 0, lanes, false);
+  check(!lock_test.lock && lock_test.run == 0, "disable drops lock");
+}
+
+// ----------------------------------------------------------------------------
+// Sequencer controls
+// ----------------------------------------------------------------------------
+void test_sequencer_controls() {
+  const uint32_t all = kAdaptFfe | kAdaptH1 | kAdaptLevel;
+  LqControls c = LqSequencer::controls(true, kSeqTiming, all, 0, false, true);
+  check(c.run_a && c.run_t && !c.track && c.en_level && !c.en_ffe && !c.en_h1 && !c.halt_a,
+        "TIMING step controls");
+  c = LqSequencer::controls(true, kSeqFfe, all, 0, false, true);
+  check(c.en_ffe && c.en_level && !c.en_h1, "FFE step controls");
+  c = LqSequencer::controls(true, kSeqTrack, kAdaptLevel, 0, false, true);
+  check(c.track && !c.en_ffe && c.en_level, "group enable is step AND ADAPT_CTRL");
+  c = LqSequencer::controls(true, kSeqOffset, all | kAdaptRun, kTimingRun, false, true);
+  check(!c.run_a && !c.run_t && c.halt_a && c.halt_t, "OFFSET runs nothing");
+  c = LqSequencer::controls(false, kSeqIdle, kAdaptRun | kAdaptTrack | kAdaptH1, kTimingRun, false,
+                            false);
+  check(c.run_a && c.track && !c.en_h1 && c.run_t, "software mode, no h1 in lq_eq_ffe");
+  c = LqSequencer::controls(false, kSeqIdle, kAdaptRun | kAdaptFreeze, kTimingRun | kTimingHold,
+                            false, true);
+  check(c.halt_a && c.halt_t && c.run_a, "FREEZE and HOLD halt");
+  c = LqSequencer::controls(false, kSeqIdle, kAdaptRun, kTimingRun, true, true);
+  check(c.halt_a && c.halt_t, "los halts");
+}
+
+// ----------------------------------------------------------------------------
+// Adaptation at the registers
+// ----------------------------------------------------------------------------
+void test_adapt_cycles(bool dfe) {
+  const std::string tag = dfe ? " dfe" : " ffe";
+  const uint64_t delay = dfe ? kErrDfe : kErrFfe;
+  std::mt19937 rng(dfe ? 7 : 5);
+  Driver d(20, dfe);
+  d.reset();
+  d.los_off(rng);
+  check(!d.model.los(), "los low for adaptation" + tag);
+
+  // Cold start
+  check(d.read(kRegLevel0 + 12) == 384 && d.read(kRegLevel0) == static_cast<uint32_t>(-384),
+        "LEVELs after the cold start" + tag);
+  check(d.read(kRegAdaptCtrl) == 0x70 && d.read(kRegStepAcq) == 0x8833 &&
+            d.read(kRegCommitIntvl) == 16 && d.read(kRegGatePeriod) == 64 &&
+            d.read(kRegGateLength) == 256 && d.read(kRegLevelInit0 + 4) == static_cast<uint32_t>(-128),
+        "adaptation reset values" + tag);
+
+  // Software write loads the accumulator
+  d.write(kRegShadowC0 + 4 * 5, 0x1F0);
+  check(d.model.adapt().accumulators().coef[5] == -16 * 8192, "shadow write loads tap accumulator" + tag);
+  d.write(kRegShadowT0 + 4, 7);
+  check(d.model.adapt().accumulators().thr[1] == 7 * 4096, "shadow write loads threshold" + tag);
+
+  // Running: refusals
+  d.write(kRegStepAcq, 0xC8F3);
+  d.write(kRegCommitIntvl, 1);
+  d.write(kRegAdaptCtrl, kAdaptRun | kAdaptLevel | kAdaptFfe);
+  check(d.read(kRegStatus) & kStatusAdaptRun, "STATUS.ADAPT_RUN" + tag);
+  check(d.write(kRegShadowC0, 3), "shadow write refused while adaptation runs" + tag);
+  check(d.write(kRegCmd, kCmdCommit), "commit refused while adaptation runs" + tag);
+  check(!d.write(kRegCmd, kCmdGateClear), "GATE_CLEAR accepted while adaptation runs" + tag);
+
+  // Update visible in t + D + 3
+  uint64_t t = d.word(rng);
+  check(d.read_at(t + delay + 2, kRegUpdateCount) == 0, "UPDATE_COUNT before t + D + 3" + tag);
+  t = d.word(rng);
+  check(d.read_at(t + delay + 3, kRegUpdateCount) == 2, "UPDATE_COUNT from t + D + 3" + tag);
+
+  // Shadow write in t + D + 3, commit in t + D + 4
+  d.idle_until(d.model.cycle() + 20);
+  t = d.word(rng);
+  d.idle_until(t + delay + 3);
+  const int expected_t0 = d.model.adapt().threshold(0);
+  const int expected_c0 = LqAdapt::round_param(d.model.adapt().accumulators().coef[0], 9);
+  const uint32_t before = d.read_at(t + delay + 3, kRegShadowT0);
+  check(d.read_at(t + delay + 5, kRegShadowT0) == static_cast<uint32_t>(expected_t0) &&
+            d.read(kRegShadowC0) == (static_cast<uint32_t>(expected_c0) & 0xFFFFFFFFu),
+        "shadow set written in t + D + 3" + tag,
+        std::to_string(before) + " " + std::to_string(expected_t0));
+
+  d.idle_until(d.model.cycle() + 20);
+  t = d.word(rng);
+  check((d.read_at(t + delay + 4, kRegStatus) & kStatusPending) == 0,
+        "no pending before the commit" + tag);
+  d.idle_until(d.model.cycle() + 20);
+  t = d.word(rng);
+  check((d.read_at(t + delay + 5, kRegStatus) & kStatusPending) != 0,
+        "pending from t + D + 5" + tag);
+  check(d.read(kRegAdaptStatus) & kAcqDone, "ACQ_DONE after an acquisition commit" + tag);
+
+  // A halt in t + D + 2 discards; one in t + D + 3 keeps the update only
+  d.idle_until(d.model.cycle() + 20);
+  d.word(rng);
+  d.idle_until(d.model.cycle() + 20);
+  uint32_t count = d.read(kRegUpdateCount);
+  t = d.word(rng);
+  d.write_at(t + delay + 1, kRegAdaptCtrl, kAdaptRun | kAdaptLevel | kAdaptFfe | kAdaptFreeze);
+  d.write(kRegAdaptCtrl, kAdaptRun | kAdaptLevel | kAdaptFfe);
+  check(d.read(kRegUpdateCount) == count, "FREEZE in t + D + 2 discards the token" + tag);
+
+  d.idle_until(d.model.cycle() + 20);
+  count = d.read(kRegUpdateCount);
+  t = d.word(rng);
+  const uint32_t shadow_before = d.read_at(t + delay, kRegShadowT0 + 4);
+  d.write_at(t + delay + 2, kRegAdaptCtrl, kAdaptRun | kAdaptLevel | kAdaptFfe | kAdaptFreeze);
+  d.idle_until(d.model.cycle() + 4);
+  check(d.read(kRegUpdateCount) == count + 1, "FREEZE from t + D + 3 keeps the update" + tag);
+  const uint32_t shadow_after = d.read(kRegShadowT0 + 4);
+  check(shadow_after == shadow_before && !d.model.commit_pending(),
+        "FREEZE from t + D + 3 drops shadow write and commit" + tag,
+        std::to_string(shadow_before) + " " + std::to_string(shadow_after) + " " +
+            std::to_string(d.model.commit_pending()));
+  d.write(kRegAdaptCtrl, kAdaptLevel);
+  check(!d.write(kRegShadowC0, 3), "shadow write accepted when adaptation stops" + tag);
+
+  // Datapath reset: LEVELs 0 during it and in the first cycle after
+  d.write(kRegCtrl, 1);
+  check(d.read(kRegLevel0 + 8) == 0 && d.read(kRegUpdateCount) == 0 && d.read(kRegPhaseCode) == 64,
+        "loop registers during the datapath reset" + tag);
+  d.write(kRegCtrl, 0);
+  const uint64_t released = d.model.cycle() + 2;
+  check(d.read_at(released, kRegLevel0 + 8) == 0, "LEVELs 0 in the first cycle after release" + tag);
+  check(d.read_at(released + 2, kRegLevel0 + 8) == 128, "LEVELs cold from the second cycle" + tag);
+}
+
+// ----------------------------------------------------------------------------
+// Timing recovery at the port
+// ----------------------------------------------------------------------------
+void test_timing_cycles(bool dfe) {
+  const std::string tag = dfe ? " dfe" : " ffe";
+  const int delay = dfe ? kErrDfe : kErrFfe;
+  std::mt19937 rng(dfe ? 17 : 15);
+  Driver d(20, dfe);
+  d.reset();
+  d.los_off(rng);
+  check(d.read(kRegTimingGain) == 0xC6A4 && d.read(kRegPhaseStep) == 1 && d.read(kRegPhaseCode) == 64,
+        "timing reset values" + tag);
+
+  d.write(kRegTimingGain, 0x00F0);
+  d.write(kRegPhaseStep, 15);
+  d.write(kRegTimingCtrl, kTimingRun);
+  check(d.read(kRegStatus) & kStatusTimingRun, "STATUS.TIMING_RUN" + tag);
+  check(d.write(kRegPhaseCode, 10), "PHASE_CODE refused while timing runs" + tag);
+
+  // Independent detector over the word the model equalized
+  LqWord seen;
+  d.model.set_word_hook([&](const LqWord& word) { seen = word; });
+  const int rotation = d.model.adapt().rotation();
+  const int main_pos = d.model.datapath().main_pos();
+  uint64_t t = d.word(rng);
+  d.model.set_word_hook(nullptr);
+  int ted = 0;
+  for (int j = 0; j < kAdaptLanes; ++j) {
+    const int n = rotation + j * 2;
+    const int previous = n ? seen.levels[n - 1] : seen.previous_level;
+    ted += seen.extended[n + kHist - main_pos] * kAmplitude[previous] -
+           seen.extended[n + kHist - main_pos - 1] * kAmplitude[seen.levels[n]];
+  }
+  const int q = ted >> 15;
+  const int pa = (64 << 12) + saturate(ted + q, -15 * 4096, 15 * 4096);
+  d.idle_until(t + delay + 2);
+  d.step();
+  check(d.out.phase_code == 64, "phase_code held in t + D + 2" + tag);
+  d.step();
+  check(d.out.phase_code == pa >> 12 && d.model.timing().phase_accumulator() == pa,
+        "phase_code in t + D + 3" + tag,
+        std::to_string(d.out.phase_code) + " expected " + std::to_string(pa >> 12));
+  check(d.read(kRegTimingInteg) == static_cast<uint32_t>(q), "TIMING_INTEG" + tag);
+
+  // HOLD discards and admits a code write
+  d.write(kRegTimingCtrl, kTimingRun | kTimingHold);
+  check(!d.write(kRegPhaseCode, 0x85) && d.read(kRegPhaseCode) == 5 && d.read(kRegTimingInteg) == 0,
+        "PHASE_CODE write while held" + tag);
+  t = d.word(rng);
+  d.idle_until(t + delay + 6);
+  check(d.model.timing().phase_accumulator() == 5 << 12, "HOLD discards tokens" + tag);
+  check(!d.write(kRegTimingStatus, 3) && d.read(kRegTimingStatus) == 0, "TIMING_STATUS" + tag);
+}
+
+// ----------------------------------------------------------------------------
+// Sequencer steps and loss of signal
+// ----------------------------------------------------------------------------
+void test_sequencer_cycles(bool dfe) {
+  const std::string tag = dfe ? " dfe" : " ffe";
+  std::mt19937 rng(dfe ? 23 : 21);
+  Driver d(20, dfe);
+  d.reset();
+  check(d.read(kRegSeqState) == 0 && d.read(kRegSeqCtrl) == 0 && d.read(kRegSeqLen0) == 256 &&
+            d.read(kRegSeqLen0 + 4) == 2048 && d.read(kRegSeqLen0 + 8) == 4096,
+        "sequencer reset values" + tag);
+  uint32_t dfe_len = 0;
+  const bool dfe_len_error = d.access(false, kRegSeqLen0 + 12, dfe_len);
+  check(dfe ? (!dfe_len_error && dfe_len == 2048) : dfe_len_error,
+        "SEQ_LEN_DFE only in lq_eq_dfe" + tag);
+  check(d.write(kRegCmd, kCmdSeqStart), "SEQ_START refused while SEQ_CTRL.EN is 0" + tag);
+
+  d.los_off(rng);
+  d.write(kRegCalWords, 2);
+  d.write(kRegCalShift, 14);
+  d.write(kRegSeqLen0, 20);
+  d.write(kRegSeqLen0 + 4, 3);
+  d.write(kRegSeqLen0 + 8, 2);
+  if (dfe) d.write(kRegSeqLen0 + 12, 2);
+  d.write(kRegSeqCtrl, kSeqEnable);
+  d.write(kRegIrqEnable, 1u << kIrqSeqDone);
+
+  // Continuous loud words from the cycle before the start
+  d.valid = true;
+  for (int& x : d.samples) x = std::uniform_int_distribution<int>(0, 1)(rng) ? 40 : -40;
+  d.step();
+  uint32_t start = kCmdSeqStart;
+  d.access(true, kRegCmd, start);
+  const uint64_t c = d.model.cycle() - 1;
+  check(!d.out.pslverr, "SEQ_START accepted" + tag);
+  check(d.read_at(c + 2, kRegStatus) & kStatusCalBusy, "OFFSET starts calibration" + tag);
+  check((d.read_at(c + 20, kRegSeqState) & 7) == kSeqOffset, "OFFSET until its count" + tag);
+  check(d.read_at(c + 22, kRegSeqState) == (kSeqTiming | 1u << kSeqDoneLsb),
+        "TIMING entered in t + 2 of the last counted word" + tag);
+  check(d.read(kRegStatus) & kStatusAdaptRun, "adaptation runs in TIMING" + tag);
+  const uint64_t track = dfe ? c + 28 : c + 26;
+  d.idle_until(track - 1);
+  check(d.model.sequencer().step() != kSeqTrack, "TRACK not before its cycle" + tag);
+  d.step();
+  check(d.model.sequencer().step() == kSeqTrack, "TRACK entered" + tag);
+  d.step();
+  check(!d.out.irq, "SEQ_DONE not in the cycle TRACK is entered" + tag);
+  d.step();
+  check(d.out.irq, "SEQ_DONE from the cycle after TRACK" + tag);
+  check(d.read(kRegSeqState) == (kSeqTrack | (dfe ? 15u : 7u) << kSeqDoneLsb), "DONE bits" + tag);
+  check(d.model.loops_exact(), "sequencing exact" + tag);
+
+  // Loss of signal freezes, and the restart step is TIMING
+  d.write(kRegLosOn, 1000000);
+  uint64_t rise = 0;
+  bool value = false;
+  for (int i = 0; i < 20 && !d.model.next_los_change(rise, value); ++i) d.step();
+  d.write(kRegLosOn, 0);
+  check(value, "los rises" + tag);
+  d.idle_until(rise);
+  check(!d.model.sequencer().frozen(), "not frozen in the cycle los rises" + tag);
+  d.step();
+  check(d.model.sequencer().frozen(), "frozen from the cycle after" + tag);
+  uint64_t fall = 0;
+  for (int i = 0; i < 20 && !d.model.next_los_change(fall, value); ++i) d.step();
+  d.idle_until(fall);
+  check(d.model.sequencer().step() == kSeqTrack && d.model.sequencer().frozen(), "held while los" + tag);
+  d.step();
+  check(d.model.sequencer().step() == kSeqTiming && !d.model.sequencer().frozen(),
+        "restart at TIMING in y + 1" + tag);
+  d.write(kRegSeqCtrl, 0);
+  d.step();
+  check(d.model.sequencer().step() == kSeqIdle && (d.model.sequencer().done() & 1),
+        "EN 0 returns to IDLE and keeps DONE" + tag);
+  d.valid = false;
+}
+
+// ----------------------------------------------------------------------------
+// Monitor window and PRBS checker at the registers
+// ----------------------------------------------------------------------------
+void test_monitor_cycles(bool dfe) {
+  const std::string tag = dfe ? " dfe" : " ffe";
+  const uint64_t delay = dfe ? kErrDfe : kErrFfe;
+  std::mt19937 rng(dfe ? 33 : 31);
+  Driver d(20, dfe);
+  d.reset();
+  check(d.read(kRegMonWindow) == 4096 && d.read(kRegMonCtrl) == 0, "monitor reset values" + tag);
+  check(d.write(kRegMonWindow, 0), "MON_WINDOW 0 refused" + tag);
+  d.write(kRegMonWindow, 3);
+  d.write(kRegMonCtrl, 1);
+
+  // Three words make one window, with cold levels
+  uint64_t power[4] = {};
+  uint32_t count[4] = {};
+  d.model.set_word_hook([&](const LqWord& word) {
+    const int lane = static_cast<int>(word.index % 20);
+    const int level = word.levels[lane];
+    const int64_t e = word.yhat[lane] - kLevelInitReset[level];
+    power[level] += static_cast<uint64_t>(e * e);
+    ++count[level];
+  });
+  d.word(rng);
+  d.word(rng);
+  const uint64_t t = d.word(rng);
+  d.model.set_word_hook(nullptr);
+  check(d.read_at(t + delay + 2, kRegMonCount) == 0, "MON_COUNT before t + D + 3" + tag);
+  check(d.read_at(t + delay + 4, kRegMonCount) == 1, "MON_COUNT from t + D + 3" + tag);
+  bool match = true;
+  for (int s = 0; s < 4; ++s)
+    match &= d.read(kRegErrPow0Lo + 8 * s) == static_cast<uint32_t>(power[s]) &&
+             d.read(kRegErrCnt0 + 4 * s) == count[s];
+  check(match, "ERRPOW and ERRCNT of the window" + tag);
+
+  // PRBS31 levels on the input come out P symbols later
+  static const int sample_of_level[4] = {-60, -20, 20, 60};
+  uint64_t lfsr = 0x1234567;
+  d.write(kRegPrbsCtrl, 1);
+  d.write(kRegIrqEnable, 1u << kIrqPrbsErr);
+  auto send = [&](bool flip) {
+    std::vector<uint8_t> levels = prbs_levels(lfsr, 20);
+    if (flip) levels[7] ^= 1;
+    for (int n = 0; n < 20; ++n) d.samples[n] = sample_of_level[levels[n]];
+    d.valid = true;
+    const uint64_t cycle = d.model.cycle();
+    d.step();
+    d.valid = false;
+    return cycle;
+  };
+  for (int w = 0; w < 12; ++w) send(false);
+  d.idle_until(d.model.cycle() + 12);
+  check(d.read(kRegPrbsStatus) == 1 && d.read(kRegPrbsErrLo) == 0, "PRBS lock on a clean stream" + tag);
+  const uint64_t u = send(true) + d.model.latency();
+  for (int w = 0; w < 3; ++w) send(false);
+  d.idle_until(u + 4);
+  d.step();
+  check(!d.out.irq, "PRBS_ERR not before u + 5" + tag);
+  d.step();
+  check(d.out.irq, "PRBS_ERR from u + 5" + tag);
+  check(d.read(kRegPrbsErrLo) == 3 && d.read(kRegPrbsErrHi) == 0, "one bit error counts three" + tag);
+  check(!d.write(kRegCmd, kCmdPrbsClear) && d.read(kRegPrbsErrLo) == 0, "PRBS_CLEAR" + tag);
+  check(d.model.prbs_exact(), "PRBS state exact" + tag);
+
+  // Lock falls while the checker is off, without words
+  d.idle_until(d.model.cycle() + 12);
+  check(d.read(kRegPrbsStatus) == 1, "lock held without words" + tag);
+  d.write(kRegPrbsCtrl, 0);
+  d.idle_until(d.model.cycle() + 4);
+  check(d.read(kRegPrbsStatus) == 0 && d.model.prbs_exact(), "lock falls with PRBS_CTRL.EN 0" + tag);
+}
+
 }  // namespace
 
 int main() {
   test_arithmetic();
+  test_adapt_arithmetic();
+  test_timing_arithmetic();
+  test_monitor_arithmetic();
+  test_sequencer_controls();
   for (bool dfe : {false, true})
     for (int lanes : {20, 30, 160}) test_datapath(lanes, dfe, 11 + lanes);
   test_timing(false);
   test_timing(true);
+  for (bool dfe : {false, true}) {
+    test_adapt_cycles(dfe);
+    test_timing_cycles(dfe);
+    test_sequencer_cycles(dfe);
+    test_monitor_cycles(dfe);
+  }
   for (uint32_t seed = 1; seed <= 20; ++seed) {
     test_calibration(20, 6000, 7, seed);
     test_calibration(160, 1000, 7, seed);
