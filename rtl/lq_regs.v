@@ -55,7 +55,25 @@ module lq_regs #(
     coef_shadow_gated,
     coef_pending,
     coef_commit_count,
-    adapt_running
+    reg_prbs_clear,
+    reg_seq_start,
+    cfg_seq_en,
+    tim_rail_event,
+    seq_done_event,
+    prbs_err_event,
+    ctl_run_a,
+    ctl_run_t,
+    bus_addr,
+    bus_wdata,
+    bus_write,
+    bus_read,
+    bus_dp_reset,
+    blk_adapt_hit,
+    blk_adapt_error,
+    blk_adapt_rdata,
+    blk_mon_hit,
+    blk_mon_error,
+    blk_mon_rdata
 );
 
   // Shared constant tables, most entries unused here
@@ -75,8 +93,6 @@ module lq_regs #(
   localparam integer REG_STRIDE    = 4;
   localparam integer LANES_FIELD_W = 8;
   localparam integer VERSION_W     = 8;
-  localparam [31:0]  CMD_BUILT     = 32'h0000_000F;
-  localparam [6:0]   IRQ_BUILT     = 7'h0F;
 
   localparam integer LOS_ON_RESET  = LANES * LQ_LOS_ON_PER_LANE;
   localparam integer LOS_OFF_RESET = LANES * LQ_LOS_OFF_PER_LANE;
@@ -148,8 +164,28 @@ module lq_regs #(
   input wire [LQ_H1_W-1:0] coef_shadow_h1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Adaptation
-  input wire adapt_running;
+  // Adaptation, timing recovery, monitor and sequencer
+  output wire reg_prbs_clear;
+  output wire reg_seq_start;
+  input wire cfg_seq_en;
+  input wire tim_rail_event;
+  input wire seq_done_event;
+  input wire prbs_err_event;
+  input wire ctl_run_a;
+  input wire ctl_run_t;
+
+  // Register bus to the sub-blocks
+  output wire [LQ_ADDR_W-1:0] bus_addr;
+  output wire [LQ_DATA_W-1:0] bus_wdata;
+  output wire bus_write;
+  output wire bus_read;
+  output wire bus_dp_reset;
+  input wire blk_adapt_hit;
+  input wire blk_adapt_error;
+  input wire [LQ_DATA_W-1:0] blk_adapt_rdata;
+  input wire blk_mon_hit;
+  input wire blk_mon_error;
+  input wire [LQ_DATA_W-1:0] blk_mon_rdata;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -238,14 +274,17 @@ module lq_regs #(
   wire cmd_sat_clear = pwdata[LQ_CMD_SAT_CLEAR];
   wire cmd_cal_start = pwdata[LQ_CMD_CAL_START];
   wire cmd_gate_clear = pwdata[LQ_CMD_GATE_CLEAR];
+  wire cmd_prbs_clear = pwdata[LQ_CMD_PRBS_CLEAR];
+  wire cmd_seq_start = pwdata[LQ_CMD_SEQ_START];
 
-  wire cmd_unbuilt = |(pwdata & ~CMD_BUILT);
-  wire cmd_refused = cmd_unbuilt | (cmd_commit & (coef_pending | adapt_running | dp_rst_active)) |
-      (cmd_sat_clear & dp_rst_active) | (cmd_cal_start & (ing_cal_busy | dp_rst_active)) |
-      (cmd_gate_clear & dp_rst_active);
+  // Any command bit is refused during the datapath reset
+  wire cmd_reserved = |(pwdata & ~LQ_CMD_MASK);
+  wire cmd_refused = cmd_reserved | ((|(pwdata & LQ_CMD_MASK)) & dp_rst_active) |
+      (cmd_commit & (coef_pending | ctl_run_a)) | (cmd_cal_start & ing_cal_busy) |
+      (cmd_seq_start & ~cfg_seq_en);
 
   wire trim_refused = ing_cal_busy | dp_rst_active;
-  wire shadow_refused = coef_pending | adapt_running | dp_rst_active;
+  wire shadow_refused = coef_pending | ctl_run_a | dp_rst_active;
 
   wire [LQ_MAIN_W-1:0] wdata_main_pos = pwdata[LQ_MAIN_W-1:0];
   wire [LQ_LOS_WINDOW_W-1:0] wdata_los_window = pwdata[LQ_LOS_WINDOW_W-1:0];
@@ -264,13 +303,23 @@ module lq_regs #(
   // Access phase
   // ---------------------------------------------------------------------------
   wire apb_access = psel & penable & pready;
-  wire apb_error = pwrite ? (~dec_writable | write_refused) : ~dec_mapped;
+  wire blk_hit = blk_adapt_hit | blk_mon_hit;
+  wire blk_error = blk_adapt_error | blk_mon_error;
+  wire own_error = pwrite ? (~dec_writable | write_refused) : ~dec_mapped;
+  wire apb_error = blk_hit ? blk_error : own_error;
   wire apb_write = apb_access & pwrite & ~apb_error;
   wire apb_read = apb_access & ~pwrite & ~apb_error;
 
+  // The sub-blocks decide their own errors and apply their own writes
+  assign bus_addr     = paddr;
+  assign bus_wdata    = pwdata;
+  assign bus_write    = apb_access & pwrite;
+  assign bus_read     = apb_access & ~pwrite;
+  assign bus_dp_reset = dp_rst_active;
+
   // Accesses wait out the synchronized reset
-  assign pready  = rst_n;
-  assign pslverr = apb_access & apb_error;
+  assign pready       = rst_n;
+  assign pslverr      = apb_access & apb_error;
 
   // ---------------------------------------------------------------------------
   // Register file
@@ -309,7 +358,7 @@ module lq_regs #(
       };
     end else if (apb_write) begin
       if (hit_ctrl) ctrl_dp_reset <= pwdata[LQ_CTRL_DP_RESET];
-      if (hit_irq_enable) irq_enable <= pwdata[LQ_IRQ_N-1:0] & IRQ_BUILT;
+      if (hit_irq_enable) irq_enable <= pwdata[LQ_IRQ_N-1:0] & LQ_IRQ_MASK;
       if (hit_los_level) los_level <= pwdata[LQ_LOS_LEVEL_W-1:0];
       if (hit_los_window) los_window <= wdata_los_window;
       if (hit_los_on) los_on <= pwdata[LQ_LOS_COUNT_W-1:0];
@@ -347,9 +396,9 @@ module lq_regs #(
   assign irq_set[LQ_IRQ_LOS_CLEAR]  = ing_los_clear;
   assign irq_set[LQ_IRQ_SAT]        = ing_sat_event;
   assign irq_set[LQ_IRQ_CAL_DONE]   = ing_cal_done;
-  assign irq_set[LQ_IRQ_PHASE_RAIL] = 1'b0;
-  assign irq_set[LQ_IRQ_SEQ_DONE]   = 1'b0;
-  assign irq_set[LQ_IRQ_PRBS_ERR]   = 1'b0;
+  assign irq_set[LQ_IRQ_PHASE_RAIL] = tim_rail_event;
+  assign irq_set[LQ_IRQ_SEQ_DONE]   = seq_done_event;
+  assign irq_set[LQ_IRQ_PRBS_ERR]   = prbs_err_event;
 
   assign irq_clear                  = {LQ_IRQ_N{apb_write & hit_irq_status}} & pwdata[LQ_IRQ_N-1:0];
 
@@ -358,7 +407,7 @@ module lq_regs #(
     if (!rst_n) begin
       irq_status <= {LQ_IRQ_N{1'b0}};
     end else begin
-      irq_status <= ((irq_status & ~irq_clear) | irq_set) & IRQ_BUILT;
+      irq_status <= ((irq_status & ~irq_clear) | irq_set) & LQ_IRQ_MASK;
     end
   end
 
@@ -375,6 +424,8 @@ module lq_regs #(
   assign reg_cal_start  = cmd_write & cmd_cal_start;
   assign reg_commit     = cmd_write & cmd_commit;
   assign reg_gate_clear = cmd_write & cmd_gate_clear;
+  assign reg_prbs_clear = cmd_write & cmd_prbs_clear;
+  assign reg_seq_start  = cmd_write & cmd_seq_start;
   assign reg_shadow_wr  = apb_write & hit_shadow;
 
   integer tap;
@@ -409,8 +460,11 @@ module lq_regs #(
   assign status_value[LQ_STATUS_DP_RESET] = dp_rst_active;
   assign status_value[LQ_STATUS_PENDING] = coef_pending;
   assign status_value[LQ_STATUS_TAG_LSB+:LQ_TAG_W] = coef_tag;
-  assign status_value[LQ_STATUS_ADAPT_RUN] = adapt_running;
-  assign status_value[LQ_DATA_W-1:LQ_STATUS_ADAPT_RUN+1] = {(LQ_DATA_W - LQ_STATUS_ADAPT_RUN - 1) {1'b0}};
+  assign status_value[LQ_STATUS_ADAPT_RUN] = ctl_run_a;
+  assign status_value[LQ_STATUS_TIMING_RUN] = ctl_run_t;
+  assign status_value[LQ_DATA_W-1:LQ_STATUS_TIMING_RUN+1] = {
+    (LQ_DATA_W - LQ_STATUS_TIMING_RUN - 1) {1'b0}
+  };
 
   wire [            LQ_H1_W-1:0] active_h1 = coef_set[LQ_SET_H1_LSB+:LQ_H1_W];
   wire [          LQ_THRS_W-1:0] active_thr = coef_set[LQ_SET_THR_LSB+:LQ_THRS_W];
@@ -514,6 +568,6 @@ module lq_regs #(
         ({LQ_TAPS{hit_shadow_gated}} & coef_shadow_gated);
   end
 
-  assign prdata = {LQ_DATA_W{apb_read}} & read_value;
+  assign prdata = ({LQ_DATA_W{apb_read}} & read_value) | blk_adapt_rdata | blk_mon_rdata;
 
 endmodule

@@ -27,6 +27,10 @@ SIZED = re.compile(r"^(\d+)'([hdb])([0-9a-fA-F_]+)$")
 ARRAY_BASE = re.compile(r"^LQ_REG_(\w+?)0$")
 REG_STRIDE = 4
 
+# Arrays of LO, HI pairs: the base is the first LO register and the map gives
+# the pair stride as LQ_<name>_STRIDE
+PAIR_BASE = re.compile(r"^LQ_REG_(\w+?)0_LO$")
+
 
 def parse_value(text):
     """Return (value, is_hex) for a constant of the map."""
@@ -105,6 +109,17 @@ def render(items):
         if array:
             macro = f"LQ_REG_{array.group(1)}(n)"
             lines.append(f"#define {macro:<{width}} ({name} + LQ_REG_STRIDE * (n))")
+    for name in names:
+        pair = PAIR_BASE.match(name)
+        if not pair:
+            continue
+        stride = f"LQ_{pair.group(1)}_STRIDE"
+        if stride not in names:
+            raise ValueError(f"{name} has no {stride} in {MAP_FILE.name}")
+        low = f"LQ_REG_{pair.group(1)}_LO(n)"
+        high = f"LQ_REG_{pair.group(1)}_HI(n)"
+        lines.append(f"#define {low:<{width}} ({name} + {stride} * (n))")
+        lines.append(f"#define {high:<{width}} ({name} + LQ_REG_STRIDE + {stride} * (n))")
     lines += ["", "#endif /* LQ_EQ_REGS_H */", ""]
     return "\n".join(lines)
 

@@ -9,156 +9,228 @@
 #define LQ_EQ_REGS_H
 
 #define LQ_REG_STRIDE 4u
-#define LQ_ADDR_W              12
-#define LQ_DATA_W              32
+#define LQ_ADDR_W                 12
+#define LQ_DATA_W                 32
 
 /* Identification and control */
-#define LQ_REG_ID              0x000u
-#define LQ_REG_CONFIG          0x004u
-#define LQ_REG_CTRL            0x008u
-#define LQ_REG_CMD             0x00Cu
-#define LQ_REG_IRQ_STATUS      0x010u
-#define LQ_REG_IRQ_ENABLE      0x014u
-#define LQ_REG_STATUS          0x018u
-#define LQ_ID_VALUE            0x4C514551u
-#define LQ_VERSION_MAJOR       1
-#define LQ_VERSION_MINOR       0
+#define LQ_REG_ID                 0x000u
+#define LQ_REG_CONFIG             0x004u
+#define LQ_REG_CTRL               0x008u
+#define LQ_REG_CMD                0x00Cu
+#define LQ_REG_IRQ_STATUS         0x010u
+#define LQ_REG_IRQ_ENABLE         0x014u
+#define LQ_REG_STATUS             0x018u
+#define LQ_ID_VALUE               0x4C514551u
+#define LQ_VERSION_MAJOR          1
+#define LQ_VERSION_MINOR          0
 
 /* CONFIG fields */
-#define LQ_CONFIG_DFE          0
-#define LQ_CONFIG_LANES_LSB    8
-#define LQ_CONFIG_MINOR_LSB    16
-#define LQ_CONFIG_MAJOR_LSB    24
+#define LQ_CONFIG_DFE             0
+#define LQ_CONFIG_LANES_LSB       8
+#define LQ_CONFIG_MINOR_LSB       16
+#define LQ_CONFIG_MAJOR_LSB       24
 
 /* CTRL fields */
-#define LQ_CTRL_DP_RESET       0
+#define LQ_CTRL_DP_RESET          0
 
 /* CMD fields, self-clearing */
-#define LQ_CMD_COMMIT          0
-#define LQ_CMD_SAT_CLEAR       1
-#define LQ_CMD_CAL_START       2
-#define LQ_CMD_GATE_CLEAR      3
-#define LQ_CMD_PRBS_CLEAR      4
-#define LQ_CMD_SEQ_START       5
-#define LQ_CMD_BUILT_MASK      0x0000000Fu
+#define LQ_CMD_COMMIT             0
+#define LQ_CMD_SAT_CLEAR          1
+#define LQ_CMD_CAL_START          2
+#define LQ_CMD_GATE_CLEAR         3
+#define LQ_CMD_PRBS_CLEAR         4
+#define LQ_CMD_SEQ_START          5
+#define LQ_CMD_MASK               0x0000003Fu
 
 /* IRQ_STATUS and IRQ_ENABLE fields */
-#define LQ_IRQ_LOS_SET         0
-#define LQ_IRQ_LOS_CLEAR       1
-#define LQ_IRQ_SAT             2
-#define LQ_IRQ_CAL_DONE        3
-#define LQ_IRQ_PHASE_RAIL      4
-#define LQ_IRQ_SEQ_DONE        5
-#define LQ_IRQ_PRBS_ERR        6
-#define LQ_IRQ_N               7
-#define LQ_IRQ_BUILT_MASK      0x0Fu
+#define LQ_IRQ_LOS_SET            0
+#define LQ_IRQ_LOS_CLEAR          1
+#define LQ_IRQ_SAT                2
+#define LQ_IRQ_CAL_DONE           3
+#define LQ_IRQ_PHASE_RAIL         4
+#define LQ_IRQ_SEQ_DONE           5
+#define LQ_IRQ_PRBS_ERR           6
+#define LQ_IRQ_N                  7
+#define LQ_IRQ_MASK               0x7Fu
 
 /* STATUS fields */
-#define LQ_STATUS_LOS          0
-#define LQ_STATUS_CAL_BUSY     1
-#define LQ_STATUS_DP_RESET     2
-#define LQ_STATUS_PENDING      3
-#define LQ_STATUS_TAG_LSB      4
-#define LQ_STATUS_ADAPT_RUN    6
+#define LQ_STATUS_LOS             0
+#define LQ_STATUS_CAL_BUSY        1
+#define LQ_STATUS_DP_RESET        2
+#define LQ_STATUS_PENDING         3
+#define LQ_STATUS_TAG_LSB         4
+#define LQ_STATUS_ADAPT_RUN       6
+#define LQ_STATUS_TIMING_RUN      7
 
 /* Ingress */
-#define LQ_REG_TRIM0           0x040u
-#define LQ_REG_TRIM1           0x044u
-#define LQ_REG_TRIM2           0x048u
-#define LQ_REG_TRIM3           0x04Cu
-#define LQ_REG_SAT_COUNT       0x050u
-#define LQ_REG_LOS_LEVEL       0x054u
-#define LQ_REG_LOS_WINDOW      0x058u
-#define LQ_REG_LOS_ON          0x05Cu
-#define LQ_REG_LOS_OFF         0x060u
-#define LQ_REG_CAL_WORDS       0x064u
-#define LQ_REG_CAL_SHIFT       0x068u
-#define LQ_LOS_LEVEL_W         6
-#define LQ_LOS_WINDOW_W        16
-#define LQ_LOS_COUNT_W         24
-#define LQ_CAL_WORDS_W         24
-#define LQ_CAL_SHIFT_W         4
-#define LQ_CAL_SHIFT_MAX       14
-#define LQ_LOS_LEVEL_RESET     8
-#define LQ_LOS_WINDOW_RESET    64
-#define LQ_LOS_ON_PER_LANE     4
-#define LQ_LOS_OFF_PER_LANE    16
-#define LQ_CAL_WORDS_RESET     4096
-#define LQ_CAL_SHIFT_RESET     6
+#define LQ_REG_TRIM0              0x040u
+#define LQ_REG_TRIM1              0x044u
+#define LQ_REG_TRIM2              0x048u
+#define LQ_REG_TRIM3              0x04Cu
+#define LQ_REG_SAT_COUNT          0x050u
+#define LQ_REG_LOS_LEVEL          0x054u
+#define LQ_REG_LOS_WINDOW         0x058u
+#define LQ_REG_LOS_ON             0x05Cu
+#define LQ_REG_LOS_OFF            0x060u
+#define LQ_REG_CAL_WORDS          0x064u
+#define LQ_REG_CAL_SHIFT          0x068u
+#define LQ_LOS_LEVEL_W            6
+#define LQ_LOS_WINDOW_W           16
+#define LQ_LOS_COUNT_W            24
+#define LQ_CAL_WORDS_W            24
+#define LQ_CAL_SHIFT_W            4
+#define LQ_CAL_SHIFT_MAX          14
+#define LQ_LOS_LEVEL_RESET        8
+#define LQ_LOS_WINDOW_RESET       64
+#define LQ_LOS_ON_PER_LANE        4
+#define LQ_LOS_OFF_PER_LANE       16
+#define LQ_CAL_WORDS_RESET        4096
+#define LQ_CAL_SHIFT_RESET        6
 
 /* Coefficient sets */
-#define LQ_REG_SHADOW_C0       0x100u
-#define LQ_REG_SHADOW_H1       0x140u
-#define LQ_REG_SHADOW_T0       0x144u
-#define LQ_REG_MAIN_POS        0x150u
-#define LQ_REG_GATE_THRESH     0x154u
-#define LQ_REG_GATE_CTRL       0x158u
-#define LQ_REG_THRESH_INIT0    0x15Cu
-#define LQ_REG_ACTIVE_C0       0x180u
-#define LQ_REG_ACTIVE_H1       0x1C0u
-#define LQ_REG_ACTIVE_T0       0x1C4u
-#define LQ_REG_ACTIVE_GATED    0x1D0u
-#define LQ_REG_SHADOW_GATED    0x1D4u
-#define LQ_REG_COMMIT_COUNT    0x1D8u
-#define LQ_GATE_THRESH_W       8
-#define LQ_GATE_CTRL_EN        0
-#define LQ_MAIN_POS_RESET      2
-#define LQ_GATE_THRESH_RESET   4
-#define LQ_THRESH_INIT0_RESET  (-256)
-#define LQ_THRESH_INIT1_RESET  0
-#define LQ_THRESH_INIT2_RESET  256
+#define LQ_REG_SHADOW_C0          0x100u
+#define LQ_REG_SHADOW_H1          0x140u
+#define LQ_REG_SHADOW_T0          0x144u
+#define LQ_REG_MAIN_POS           0x150u
+#define LQ_REG_GATE_THRESH        0x154u
+#define LQ_REG_GATE_CTRL          0x158u
+#define LQ_REG_THRESH_INIT0       0x15Cu
+#define LQ_REG_ACTIVE_C0          0x180u
+#define LQ_REG_ACTIVE_H1          0x1C0u
+#define LQ_REG_ACTIVE_T0          0x1C4u
+#define LQ_REG_ACTIVE_GATED       0x1D0u
+#define LQ_REG_SHADOW_GATED       0x1D4u
+#define LQ_REG_COMMIT_COUNT       0x1D8u
+#define LQ_GATE_THRESH_W          8
+#define LQ_GATE_CTRL_EN           0
+#define LQ_MAIN_POS_RESET         2
+#define LQ_GATE_THRESH_RESET      4
+#define LQ_THRESH_INIT0_RESET     (-256)
+#define LQ_THRESH_INIT1_RESET     0
+#define LQ_THRESH_INIT2_RESET     256
 
-/* Adaptation (answers PSLVERR until built) */
-#define LQ_REG_ADAPT_CTRL      0x200u
-#define LQ_REG_STEP_ACQ        0x204u
-#define LQ_REG_STEP_TRK        0x208u
-#define LQ_REG_COMMIT_INTVL    0x20Cu
-#define LQ_REG_LEVEL_INIT0     0x210u
-#define LQ_REG_LEVEL0          0x220u
-#define LQ_REG_GATE_PERIOD     0x230u
-#define LQ_REG_GATE_LENGTH     0x234u
-#define LQ_REG_UPDATE_COUNT    0x238u
-#define LQ_LEVEL_INIT0_RESET   (-384)
-#define LQ_LEVEL_INIT1_RESET   (-128)
-#define LQ_LEVEL_INIT2_RESET   128
-#define LQ_LEVEL_INIT3_RESET   384
+/* Adaptation */
+#define LQ_REG_ADAPT_CTRL         0x200u
+#define LQ_REG_STEP_ACQ           0x204u
+#define LQ_REG_STEP_TRK           0x208u
+#define LQ_REG_COMMIT_INTVL       0x20Cu
+#define LQ_REG_LEVEL_INIT0        0x210u
+#define LQ_REG_LEVEL0             0x220u
+#define LQ_REG_GATE_PERIOD        0x230u
+#define LQ_REG_GATE_LENGTH        0x234u
+#define LQ_REG_UPDATE_COUNT       0x238u
+#define LQ_REG_ADAPT_STATUS       0x23Cu
 
-/* Timing recovery (answers PSLVERR until built) */
-#define LQ_REG_TIMING_CTRL     0x280u
-#define LQ_REG_TIMING_GAIN     0x284u
-#define LQ_REG_PHASE_STEP      0x288u
-#define LQ_REG_PHASE_CODE      0x28Cu
-#define LQ_REG_TIMING_STATUS   0x290u
+/* ADAPT_CTRL fields */
+#define LQ_ADAPT_CTRL_RUN         0
+#define LQ_ADAPT_CTRL_TRACK       1
+#define LQ_ADAPT_CTRL_FREEZE      2
+#define LQ_ADAPT_CTRL_FFE         4
+#define LQ_ADAPT_CTRL_H1          5
+#define LQ_ADAPT_CTRL_LEVEL       6
 
-/* Monitor (answers PSLVERR until built) */
-#define LQ_REG_MON_CTRL        0x300u
-#define LQ_REG_MON_WINDOW      0x304u
-#define LQ_REG_ERRPOW0_LO      0x308u
-#define LQ_REG_ERRCNT0         0x328u
-#define LQ_REG_PRBS_CTRL       0x340u
-#define LQ_REG_PRBS_STATUS     0x344u
-#define LQ_REG_PRBS_ERR_LO     0x348u
-#define LQ_REG_PRBS_ERR_HI     0x34Cu
-#define LQ_REG_HIST0           0x400u
+/* STEP_ACQ and STEP_TRK fields, one left shift per group */
+#define LQ_STEP_W                 4
+#define LQ_STEP_FFE_LSB           0
+#define LQ_STEP_H1_LSB            4
+#define LQ_STEP_LEVEL_LSB         8
+#define LQ_STEP_THRESH_LSB        12
 
-/* Sequencer (answers PSLVERR until built) */
-#define LQ_REG_SEQ_CTRL        0x380u
-#define LQ_REG_SEQ_STATE       0x384u
-#define LQ_REG_SEQ_LEN_OFFSET  0x388u
-#define LQ_REG_SEQ_LEN_TIMING  0x38Cu
-#define LQ_REG_SEQ_LEN_FFE     0x390u
-#define LQ_REG_SEQ_LEN_DFE     0x394u
+/* ADAPT_STATUS fields */
+#define LQ_ADAPT_STATUS_ACQ_DONE  0
+#define LQ_ADAPT_STATUS_RELEASE   1
+#define LQ_INTVL_W                16
+#define LQ_ADAPT_CTRL_RESET       0x00000070u
+#define LQ_STEP_ACQ_RESET         0x00008833u
+#define LQ_STEP_TRK_RESET         0x00006611u
+#define LQ_COMMIT_INTVL_RESET     16
+#define LQ_GATE_PERIOD_RESET      64
+#define LQ_GATE_LENGTH_RESET      256
+#define LQ_LEVEL_INIT0_RESET      (-384)
+#define LQ_LEVEL_INIT1_RESET      (-128)
+#define LQ_LEVEL_INIT2_RESET      128
+#define LQ_LEVEL_INIT3_RESET      384
+
+/* Timing recovery */
+#define LQ_REG_TIMING_CTRL        0x280u
+#define LQ_REG_TIMING_GAIN        0x284u
+#define LQ_REG_PHASE_STEP         0x288u
+#define LQ_REG_PHASE_CODE         0x28Cu
+#define LQ_REG_TIMING_STATUS      0x290u
+#define LQ_REG_TIMING_INTEG       0x294u
+
+/* TIMING_CTRL fields */
+#define LQ_TIMING_CTRL_RUN        0
+#define LQ_TIMING_CTRL_HOLD       1
+
+/* TIMING_GAIN fields, right shifts of the detector output */
+#define LQ_GAIN_W                 4
+#define LQ_GAIN_KP_ACQ_LSB        0
+#define LQ_GAIN_KI_ACQ_LSB        4
+#define LQ_GAIN_KP_TRK_LSB        8
+#define LQ_GAIN_KI_TRK_LSB        12
+
+/* TIMING_STATUS fields, write one to clear */
+#define LQ_TIMING_RAIL_LOW        0
+#define LQ_TIMING_RAIL_HIGH       1
+#define LQ_PHASE_STEP_W           4
+#define LQ_TIMING_GAIN_RESET      0x0000C6A4u
+#define LQ_PHASE_STEP_RESET       1
+
+/* Monitor */
+#define LQ_REG_MON_CTRL           0x300u
+#define LQ_REG_MON_WINDOW         0x304u
+#define LQ_REG_ERRPOW0_LO         0x308u
+#define LQ_REG_ERRCNT0            0x328u
+#define LQ_REG_MON_COUNT          0x338u
+#define LQ_REG_PRBS_CTRL          0x340u
+#define LQ_REG_PRBS_STATUS        0x344u
+#define LQ_REG_PRBS_ERR_LO        0x348u
+#define LQ_REG_PRBS_ERR_HI        0x34Cu
+#define LQ_REG_HIST0              0x400u
+
+/* ERRPOW registers are LO, HI pairs, one pair per level */
+#define LQ_ERRPOW_STRIDE          8
+#define LQ_MON_CTRL_EN            0
+#define LQ_PRBS_CTRL_EN           0
+#define LQ_PRBS_STATUS_LOCK       0
+#define LQ_MON_WINDOW_W           20
+#define LQ_MON_WINDOW_RESET       4096
+
+/* Sequencer */
+#define LQ_REG_SEQ_CTRL           0x380u
+#define LQ_REG_SEQ_STATE          0x384u
+#define LQ_REG_SEQ_LEN_OFFSET     0x388u
+#define LQ_REG_SEQ_LEN_TIMING     0x38Cu
+#define LQ_REG_SEQ_LEN_FFE        0x390u
+#define LQ_REG_SEQ_LEN_DFE        0x394u
+
+/* SEQ_CTRL fields */
+#define LQ_SEQ_CTRL_EN            0
+#define LQ_SEQ_CTRL_AUTO          1
+
+/* SEQ_STATE fields */
+#define LQ_SEQ_STATE_STEP_LSB     0
+#define LQ_SEQ_STATE_DONE_LSB     8
+#define LQ_SEQ_STATE_FROZEN       16
+#define LQ_SEQ_LEN_W              24
+#define LQ_SEQ_LEN_OFFSET_RESET   256
+#define LQ_SEQ_LEN_TIMING_RESET   2048
+#define LQ_SEQ_LEN_FFE_RESET      4096
+#define LQ_SEQ_LEN_DFE_RESET      2048
 
 /* Register arrays */
-#define LQ_REG_TRIM(n)         (LQ_REG_TRIM0 + LQ_REG_STRIDE * (n))
-#define LQ_REG_SHADOW_C(n)     (LQ_REG_SHADOW_C0 + LQ_REG_STRIDE * (n))
-#define LQ_REG_SHADOW_T(n)     (LQ_REG_SHADOW_T0 + LQ_REG_STRIDE * (n))
-#define LQ_REG_THRESH_INIT(n)  (LQ_REG_THRESH_INIT0 + LQ_REG_STRIDE * (n))
-#define LQ_REG_ACTIVE_C(n)     (LQ_REG_ACTIVE_C0 + LQ_REG_STRIDE * (n))
-#define LQ_REG_ACTIVE_T(n)     (LQ_REG_ACTIVE_T0 + LQ_REG_STRIDE * (n))
-#define LQ_REG_LEVEL_INIT(n)   (LQ_REG_LEVEL_INIT0 + LQ_REG_STRIDE * (n))
-#define LQ_REG_LEVEL(n)        (LQ_REG_LEVEL0 + LQ_REG_STRIDE * (n))
-#define LQ_REG_ERRCNT(n)       (LQ_REG_ERRCNT0 + LQ_REG_STRIDE * (n))
-#define LQ_REG_HIST(n)         (LQ_REG_HIST0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_TRIM(n)            (LQ_REG_TRIM0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_SHADOW_C(n)        (LQ_REG_SHADOW_C0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_SHADOW_T(n)        (LQ_REG_SHADOW_T0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_THRESH_INIT(n)     (LQ_REG_THRESH_INIT0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_ACTIVE_C(n)        (LQ_REG_ACTIVE_C0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_ACTIVE_T(n)        (LQ_REG_ACTIVE_T0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_LEVEL_INIT(n)      (LQ_REG_LEVEL_INIT0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_LEVEL(n)           (LQ_REG_LEVEL0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_ERRCNT(n)          (LQ_REG_ERRCNT0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_HIST(n)            (LQ_REG_HIST0 + LQ_REG_STRIDE * (n))
+#define LQ_REG_ERRPOW_LO(n)       (LQ_REG_ERRPOW0_LO + LQ_ERRPOW_STRIDE * (n))
+#define LQ_REG_ERRPOW_HI(n)       (LQ_REG_ERRPOW0_LO + LQ_REG_STRIDE + LQ_ERRPOW_STRIDE * (n))
 
 #endif /* LQ_EQ_REGS_H */

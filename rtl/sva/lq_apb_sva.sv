@@ -18,7 +18,9 @@ module lq_apb_sva #(
     input logic                 reg_cal_start,
     input logic                 reg_shadow_wr,
     input logic                 reg_commit,
-    input logic                 reg_gate_clear
+    input logic                 reg_gate_clear,
+    input logic                 reg_prbs_clear,
+    input logic                 reg_seq_start
 );
 
   logic access;
@@ -28,7 +30,7 @@ module lq_apb_sva #(
   assign access = psel && penable;
   assign accepted_write = access && pready && pwrite && !pslverr;
   assign any_strobe = (|reg_trim_wr) || reg_sat_clear || reg_cal_start || reg_shadow_wr ||
-      reg_commit || reg_gate_clear;
+      reg_commit || reg_gate_clear || reg_prbs_clear || reg_seq_start;
 
   // Ready and error
   a_pready_in_reset :
