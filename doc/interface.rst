@@ -234,8 +234,8 @@ Address       Name              Access  Fields                         Reset
 ``0x058``     ``LOS_WINDOW``    RW      [15:0] words, 1 to 65535       64
 ``0x05C``     ``LOS_ON``        RW      [23:0] samples                 LANES x 4
 ``0x060``     ``LOS_OFF``       RW      [23:0] samples                 LANES x 16
-``0x064``     ``CAL_WORDS``     RW      [23:0] words                   4096
-``0x068``     ``CAL_SHIFT``     RW      [3:0] 0 to 14                  6
+``0x064``     ``CAL_WORDS``     RW      [23:0] words                   2048
+``0x068``     ``CAL_SHIFT``     RW      [3:0] 0 to 14                  12
 ``0x100+4i``  ``SHADOW_Ci``     RW      [8:0] signed c_i, i = 0 to 14  128 (i = P), 0
 ``0x140``     ``SHADOW_H1``     RW      [8:0] signed h1 (DFE only)     0
 ``0x144``     ``SHADOW_T0``     RW      [9:0] signed T0                -256
@@ -256,8 +256,8 @@ Address       Name              Access  Fields                         Reset
 ``0x1D4``     ``SHADOW_GATED``  RO      [14:0] flag of tap i at bit i  0
 ``0x1D8``     ``COMMIT_COUNT``  RO      [31:0] applied commits         0
 ``0x200``     ``ADAPT_CTRL``    RW      see 5.2                        ``0x70``
-``0x204``     ``STEP_ACQ``      RW      see 5.2                        ``0x8833``
-``0x208``     ``STEP_TRK``      RW      see 5.2                        ``0x6611``
+``0x204``     ``STEP_ACQ``      RW      see 5.2                        ``0x8873``
+``0x208``     ``STEP_TRK``      RW      see 5.2                        ``0x6651``
 ``0x20C``     ``COMMIT_INTVL``  RW      [15:0] updates per commit      16
 ``0x210+4s``  ``LEVEL_INITs``   RW      [9:0] signed L_s, s = 0 to 3   -384, -128,
                                                                        128, 384
@@ -267,11 +267,11 @@ Address       Name              Access  Fields                         Reset
 ``0x238``     ``UPDATE_COUNT``  RO      [31:0] applied updates         0
 ``0x23C``     ``ADAPT_STATUS``  RO      see 5.2                        0
 ``0x280``     ``TIMING_CTRL``   RW      see 5.2                        0
-``0x284``     ``TIMING_GAIN``   RW      see 5.2                        ``0xC6A4``
+``0x284``     ``TIMING_GAIN``   RW      see 5.2                        ``0xE3C2``
 ``0x288``     ``PHASE_STEP``    RW      [3:0] code steps per update    1
 ``0x28C``     ``PHASE_CODE``    RW      [6:0] phase code               64
 ``0x290``     ``TIMING_STATUS`` W1C     see 5.2                        0
-``0x294``     ``TIMING_INTEG``  RO      [19:0] signed integral path    0
+``0x294``     ``TIMING_INTEG``  RO      [31:0] signed integral I       0
 ``0x300``     ``MON_CTRL``      RW      [0] EN                         0
 ``0x304``     ``MON_WINDOW``    RW      [19:0] words, 1 to 2^20 - 1    4096
 ``0x308+8s``  ``ERRPOWs_LO``    RO      [31:0] error power, level s    0
@@ -450,15 +450,27 @@ port within four cycles of the write may use either value.
 
 ``CMD.CAL_START`` is refused while calibration is busy or the datapath is in
 reset. Otherwise ``STATUS.CAL_BUSY`` rises and the engine runs for
-``CAL_WORDS`` valid words, starting from the current trims. For sub-ADC k it
-clears a 16-bit signed accumulator a_k at the start and adds sgn(x) (+1, 0 or
--1) for every trimmed sample of that sub-ADC. When a_k >= 2^CAL_SHIFT, trim k
-increases by 1 (up to 63) and a_k is cleared. When a_k <= -2^CAL_SHIFT, trim k
-decreases by 1 (down to -64) and a_k is cleared. At the end ``CAL_BUSY``
-falls, and ``CAL_DONE`` reads 1 from the cycle after. With ``CAL_WORDS`` of 0
-the engine ends at once and changes no trim. The number of words between a trim change and
-the first word trimmed with it is not specified, so a test checks the result:
-each trim ends within 1 of the injected offset of its sub-ADC.
+``CAL_WORDS`` valid words, starting from the current trims. The engine
+estimates the mean of each sub-ADC, because the median of PAM4 traffic can
+lie anywhere between the two inner levels. For sub-ADC k it clears a signed
+accumulator a_k and a sample count n_k at the start, and adds every trimmed
+sample x of that sub-ADC to a_k and one to n_k. At the end of each valid word
+after which n_k is 2^CAL_SHIFT or more, trim k changes by
+floor((a_k + 2^(CAL_SHIFT - 1)) / 2^CAL_SHIFT), saturating at -64 and 63,
+and a_k and n_k are cleared. The samples of a word arrive together, so a
+block can hold up to ceil(LANES / 16) - 1 samples more than 2^CAL_SHIFT,
+which makes a correction slightly larger than the mean without stopping
+convergence. At the end ``CAL_BUSY`` falls, and ``CAL_DONE`` reads 1 from
+the cycle after. With ``CAL_WORDS`` of 0 the engine ends at once and changes
+no trim.
+
+The rms error of one correction is the rms of the samples divided by
+2^(CAL_SHIFT / 2), about 0.6 LSB for PAM4 traffic at full swing with the
+reset value of 12. A run must contain at least a few blocks, which at 160
+lanes (10 samples per sub-ADC per word) is about 410 words each. The number
+of words between a trim change and the first word trimmed with it is not
+specified, so a test checks the result: each trim ends within 1 of the
+injected offset of its sub-ADC.
 
 A write to ``TRIMj`` sets four trims at once. A write in access cycle c
 applies to every word on the port in cycle c or later, which is the same
@@ -638,23 +650,29 @@ drift against adaptation.
 --------
 
 The loop keeps a 19-bit unsigned phase accumulator PA, whose top 7 bits are
-``phase_code``, and a 20-bit signed integral I. A token that is not
-discarded updates them at the end of cycle t + D + 2 with the gains of its
-mode and ``PHASE_STEP`` (S) as held in that cycle:
+``phase_code``, and a 32-bit signed integral I of the detector output. A
+token that is not discarded updates them at the end of cycle t + D + 2 with
+the gains of its mode and ``PHASE_STEP`` (S) as held in that cycle:
 
-1. q = ted >>> KI and I' = sat20(I + q).
-2. d = (ted >>> KP) + I', limited to -S x 2^12 to +S x 2^12.
+1. I' = sat32(I + ted).
+2. d = (ted >>> KP) + (I' >>> KI), limited to -S x 2^12 to +S x 2^12.
 3. If PA + d < 0, PA becomes 0 and ``RAIL_LOW`` is set. If PA + d > 2^19 - 1,
    PA becomes 2^19 - 1 and ``RAIL_HIGH`` is set. Otherwise PA becomes
    PA + d.
-4. I becomes I', except at a rail where q points beyond it (q < 0 at the low
-   rail, q > 0 at the high rail), where I keeps its value.
+4. I becomes I', except that it keeps its value when ted points beyond a
+   limit met in this update: ted < 0 with d limited to -S x 2^12 or PA held
+   at 0, and ted > 0 with d limited to +S x 2^12 or PA held at 2^19 - 1.
 
-Shifts are arithmetic and round toward minus infinity. ``phase_code``
+Shifts are arithmetic and round toward minus infinity. The integral is kept
+unshifted, so its rounding does not accumulate. The reset gains (KP 2 and KI
+12 in acquisition, KP 3 and KI 14 in tracking) are estimated to give a
+damping of 0.6 to 1 for detector gains of 800 to 2,100 per UI and up to 8
+cycles of PHY delay. A KI below about 2 KP + 8 makes the loop ring. ``phase_code``
 changes in cycle t + D + 3, and by at most S per update. A higher code
 samples later. A rail bit of ``TIMING_STATUS`` reads 1 from cycle t + D + 3
-and stays until software writes 1 to it, and the ``PHASE_RAIL`` interrupt is
-set for every update that sets a rail bit and reads 1 from cycle t + D + 4.
+and stays until software writes 1 to it. The ``PHASE_RAIL`` interrupt is set
+for every update that holds PA at a rail, whether or not the bit was already
+1, and reads 1 from cycle t + D + 4.
 
 8.3 Cold start
 --------------
@@ -692,7 +710,10 @@ where t is the port cycle of the window's last word, so software reads a
 consistent set. ``MON_WINDOW`` is compared as held in cycle t + D. While
 ``MON_CTRL.EN`` is 0 the running values and the window count are cleared and
 the copies keep their values. ``ERRPOWs_HI`` holds bits
-[47:32] of the 48-bit error power. The SNR of level s over a window is
+[47:32] of the 48-bit error power. A window whose last word was taken with
+``EN`` at 1 is copied even if ``EN`` falls before the copy. The copies change
+at every window end, so software that reads them across a window end reads
+``MON_COUNT`` before and after and repeats the reads if it changed. The SNR of level s over a window is
 10 log10(S^2 / (ERRPOWs / ERRCNTs)), where S is the distance between
 adjacent levels in z LSBs.
 
@@ -805,7 +826,7 @@ register or resource. A model can be written from it together with sections
        shadow set.
    * - Shadow write while a commit is pending
      - Refused with ``pslverr``, so the pending set is exactly the shadow set
-       at acceptance. Writes are accepted again from the cycle after
+       at acceptance. Writes are accepted again from the first cycle in which
        ``STATUS.PENDING`` reads 0.
    * - Commit while a commit is pending
      - Refused with ``pslverr``. The first commit is not affected.
@@ -876,3 +897,9 @@ register or resource. A model can be written from it together with sections
      - Returns the copy of the last ``PRBS_ERR_LO`` read (0 after reset).
    * - ``MON_WINDOW`` written below the running word count
      - The window ends with the next word that the monitor takes.
+   * - ``CMD.GATE_CLEAR`` in the cycle an adaptation commit is accepted
+     - The commit is evaluated with the flags held before, then the clear
+       wins, so the shadow gate flags read 0.
+   * - ``COMMIT_COUNT``, ``UPDATE_COUNT`` or ``MON_COUNT`` at ``0xFFFFFFFF``
+     - The next increment wraps to 0, so the set tag keeps following the
+       commits.

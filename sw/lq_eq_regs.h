@@ -84,8 +84,8 @@
 #define LQ_LOS_WINDOW_RESET       64
 #define LQ_LOS_ON_PER_LANE        4
 #define LQ_LOS_OFF_PER_LANE       16
-#define LQ_CAL_WORDS_RESET        4096
-#define LQ_CAL_SHIFT_RESET        6
+#define LQ_CAL_WORDS_RESET        2048
+#define LQ_CAL_SHIFT_RESET        12
 
 /* Coefficient sets */
 #define LQ_REG_SHADOW_C0          0x100u
@@ -141,8 +141,8 @@
 #define LQ_ADAPT_STATUS_RELEASE   1
 #define LQ_INTVL_W                16
 #define LQ_ADAPT_CTRL_RESET       0x00000070u
-#define LQ_STEP_ACQ_RESET         0x00008833u
-#define LQ_STEP_TRK_RESET         0x00006611u
+#define LQ_STEP_ACQ_RESET         0x00008873u
+#define LQ_STEP_TRK_RESET         0x00006651u
 #define LQ_COMMIT_INTVL_RESET     16
 #define LQ_GATE_PERIOD_RESET      64
 #define LQ_GATE_LENGTH_RESET      256
@@ -174,7 +174,7 @@
 #define LQ_TIMING_RAIL_LOW        0
 #define LQ_TIMING_RAIL_HIGH       1
 #define LQ_PHASE_STEP_W           4
-#define LQ_TIMING_GAIN_RESET      0x0000C6A4u
+#define LQ_TIMING_GAIN_RESET      0x0000E3C2u
 #define LQ_PHASE_STEP_RESET       1
 
 /* Monitor */

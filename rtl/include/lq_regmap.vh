@@ -85,8 +85,8 @@ localparam integer LQ_LOS_LEVEL_RESET    = 8;
 localparam integer LQ_LOS_WINDOW_RESET   = 64;
 localparam integer LQ_LOS_ON_PER_LANE    = 4;
 localparam integer LQ_LOS_OFF_PER_LANE   = 16;
-localparam integer LQ_CAL_WORDS_RESET    = 4096;
-localparam integer LQ_CAL_SHIFT_RESET    = 6;
+localparam integer LQ_CAL_WORDS_RESET    = 2048;
+localparam integer LQ_CAL_SHIFT_RESET    = 12;
 
 // ---------------------------------------------------------------------------
 // Coefficient sets
@@ -150,8 +150,8 @@ localparam integer LQ_ADAPT_STATUS_RELEASE  = 1;
 localparam integer LQ_INTVL_W            = 16;
 
 localparam [31:0]  LQ_ADAPT_CTRL_RESET   = 32'h0000_0070;
-localparam [31:0]  LQ_STEP_ACQ_RESET     = 32'h0000_8833;
-localparam [31:0]  LQ_STEP_TRK_RESET     = 32'h0000_6611;
+localparam [31:0]  LQ_STEP_ACQ_RESET     = 32'h0000_8873;
+localparam [31:0]  LQ_STEP_TRK_RESET     = 32'h0000_6651;
 localparam integer LQ_COMMIT_INTVL_RESET = 16;
 localparam integer LQ_GATE_PERIOD_RESET  = 64;
 localparam integer LQ_GATE_LENGTH_RESET  = 256;
@@ -187,7 +187,7 @@ localparam integer LQ_TIMING_RAIL_HIGH   = 1;
 
 localparam integer LQ_PHASE_STEP_W       = 4;
 
-localparam [31:0]  LQ_TIMING_GAIN_RESET  = 32'h0000_C6A4;
+localparam [31:0]  LQ_TIMING_GAIN_RESET  = 32'h0000_E3C2;
 localparam integer LQ_PHASE_STEP_RESET   = 1;
 
 // ---------------------------------------------------------------------------
