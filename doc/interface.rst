@@ -733,9 +733,10 @@ saturating error count when ``LOCK`` was 1 before the word, so the word that
 breaks lock is counted. For a word on the output port in cycle u, ``LOCK``
 and the count change in cycle u + 4, and ``PRBS_ERR`` is set for a counted
 word with E > 0 and reads 1 from cycle u + 5. ``PRBS_CTRL.EN`` is taken as
-held in cycle u. If it is 0 in cycle u, with or without a word, ``LOCK``
-reads 0 from cycle u + 4, nothing is counted and the run of error-free words
-starts again. The bit history advances with every output word whatever
+held in cycle u, so a word on the output port while ``EN`` is 0 is neither
+counted nor counted toward lock. ``LOCK`` reads 0 in every cycle in which
+``EN`` is 0, and in each such cycle the lock and the run of error-free words
+start again. The bit history advances with every output word whatever
 ``EN`` is, and the ``PRBS_ERR_HI`` copy is cleared by the datapath reset.
 
 A read of ``PRBS_ERR_LO`` returns bits [31:0] of the count and copies bits
