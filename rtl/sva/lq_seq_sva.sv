@@ -1,0 +1,176 @@
+// ============================================================================
+// lq_seq_sva.sv : step, freeze and DONE checks for lq_seq
+// ============================================================================
+
+module lq_seq_sva #(
+    parameter integer DFE = 1
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       cfg_seq_en,
+    input logic       cfg_adapt_freeze,
+    input logic       cfg_timing_hold,
+    input logic       seq_start,
+    input logic       ing_los,
+    input logic       ing_cal_busy,
+    input logic       seq_cal_start,
+    input logic       ctl_run_a,
+    input logic       ctl_run_t,
+    input logic       ctl_en_h1,
+    input logic       ctl_halt_a,
+    input logic       ctl_halt_t,
+    input logic [2:0] seq_step,
+    input logic [3:0] seq_done,
+    input logic       seq_frozen,
+    input logic       seq_done_event
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam logic [2:0] AFTER_FFE = (DFE != 0) ? LQ_SEQ_DFE : LQ_SEQ_TRACK;
+
+  // Checks start with the first reset, so the random state before it is
+  // never judged.
+  bit         armed = 1'b0;
+
+  // Previous cycle
+  logic [2:0] step_last;
+  logic [3:0] done_last;
+  logic       start_last;
+  logic       frozen_last;
+  logic       los_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_last   <= LQ_SEQ_IDLE;
+      done_last   <= '0;
+      start_last  <= 1'b0;
+      frozen_last <= 1'b0;
+      los_last    <= 1'b0;
+      armed       <= 1'b1;
+    end else begin
+      step_last   <= seq_step;
+      done_last   <= seq_done;
+      start_last  <= seq_start;
+      frozen_last <= seq_frozen;
+      los_last    <= ing_los;
+    end
+  end
+
+  // Steps reachable from the previous one without a start or a restart
+  function automatic logic [2:0] successor(input logic [2:0] step);
+    case (step)
+      LQ_SEQ_OFFSET: successor = LQ_SEQ_TIMING;
+      LQ_SEQ_TIMING: successor = LQ_SEQ_FFE;
+      LQ_SEQ_FFE:    successor = AFTER_FFE;
+      LQ_SEQ_DFE:    successor = LQ_SEQ_TRACK;
+      default:       successor = step;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Steps
+  // ---------------------------------------------------------------------------
+  a_step_encoding :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_step <= LQ_SEQ_TRACK &&
+      (DFE != 0 || seq_step != LQ_SEQ_DFE))
+  else $error("illegal step %0d", seq_step);
+
+  a_step_transition :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_step != step_last |->
+      (seq_step == LQ_SEQ_IDLE && !cfg_seq_en) ||
+      (seq_step == LQ_SEQ_OFFSET && (start_last || frozen_last)) ||
+      (seq_step == LQ_SEQ_TIMING && frozen_last) ||
+      (seq_step == successor(
+      step_last
+  ) && !start_last && !frozen_last))
+  else $error("illegal step change %0d to %0d", step_last, seq_step);
+
+  a_restart_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) frozen_last && !los_last && !start_last &&
+      cfg_seq_en |-> !seq_frozen &&
+      seq_step == (done_last[0] ? LQ_SEQ_TIMING : LQ_SEQ_OFFSET))
+  else $error("restart after loss of signal entered step %0d", seq_step);
+
+  a_start_enters_offset :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) start_last && cfg_seq_en |->
+      seq_step == LQ_SEQ_OFFSET && seq_done == '0)
+  else $error("start did not enter OFFSET with the DONE bits clear");
+
+  // ---------------------------------------------------------------------------
+  // Freeze
+  // ---------------------------------------------------------------------------
+  a_frozen_after_los :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_frozen |-> los_last &&
+      seq_step != LQ_SEQ_IDLE)
+  else $error("frozen without loss of signal in the previous cycle");
+
+  a_los_holds_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) los_last && !start_last && cfg_seq_en |->
+      seq_step == step_last && seq_done == done_last)
+  else $error("step or DONE bits changed under loss of signal");
+
+  // ---------------------------------------------------------------------------
+  // DONE bits and event
+  // ---------------------------------------------------------------------------
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin : g_done
+      localparam logic [2:0] STEP = 3'(bit_index + 1);
+
+      a_done_on_completion :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_done[bit_index] &&
+          !done_last[bit_index] |-> step_last == STEP && !start_last && !frozen_last &&
+          (seq_step == successor(
+          STEP
+      ) || !cfg_seq_en))
+      else $error("DONE bit %0d set without completing its step", bit_index);
+
+      a_done_cleared_by_start :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed) !seq_done[bit_index] &&
+          done_last[bit_index] |-> start_last)
+      else $error("DONE bit %0d cleared without a start", bit_index);
+    end
+  endgenerate
+
+  a_dfe_done_unused :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) DFE != 0 || !seq_done[3])
+  else $error("DFE DONE bit set in the FFE-only variant");
+
+  a_done_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_done_event |->
+      (step_last == LQ_SEQ_FFE || step_last == LQ_SEQ_DFE) &&
+      (seq_step == LQ_SEQ_TRACK || !cfg_seq_en))
+  else $error("SEQ_DONE event without entering TRACK");
+
+  a_track_raises_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_step == LQ_SEQ_TRACK &&
+      step_last != LQ_SEQ_TRACK |-> seq_done_event)
+  else $error("TRACK entered without the SEQ_DONE event");
+
+  // ---------------------------------------------------------------------------
+  // Calibration start and controls
+  // ---------------------------------------------------------------------------
+  a_cal_start_in_offset :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_cal_start |->
+      seq_step == LQ_SEQ_OFFSET && !ing_cal_busy && !ing_los && !seq_frozen)
+  else $error("calibration started outside a running OFFSET step");
+
+  a_stopped_steps :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) cfg_seq_en &&
+      (seq_step == LQ_SEQ_IDLE || seq_step == LQ_SEQ_OFFSET) |-> !ctl_run_a && !ctl_run_t)
+  else $error("adaptation or timing runs in IDLE or OFFSET");
+
+  a_halts :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      ctl_halt_a == (!ctl_run_a || cfg_adapt_freeze || ing_los) &&
+      ctl_halt_t == (!ctl_run_t || cfg_timing_hold || ing_los))
+  else $error("halt controls do not follow run, FREEZE, HOLD and los");
+
+  a_no_h1_without_dfe :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) DFE != 0 || !ctl_en_h1)
+  else $error("h1 enabled in the FFE-only variant");
+
+endmodule

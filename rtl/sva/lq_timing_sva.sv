@@ -1,0 +1,133 @@
+// ============================================================================
+// lq_timing_sva.sv : phase code and rail checks for lq_timing
+// ============================================================================
+
+module lq_timing_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ctl_halt_t,
+    input logic [ 3:0] cfg_phase_step,
+    input logic        reg_phase_wr,
+    input logic [31:0] reg_wdata,
+    input logic [ 1:0] reg_rail_clear,
+    input logic        tim_update,
+    input logic [20:0] tim_step,
+    input logic [ 6:0] phase_code,
+    input logic [ 1:0] tim_rail,
+    input logic        tim_rail_event,
+    input logic [31:0] tim_integ
+);
+
+  localparam logic [6:0] CODE_MAX = 7'd127;
+
+  // Checks start with the first reset, so the random state before it is
+  // never judged.
+  bit         armed = 1'b0;
+
+  // Previous cycle
+  logic [6:0] code_last;
+  logic [3:0] step_last;
+  logic       moved_last;
+  logic       down_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_last  <= 7'd64;
+      step_last  <= '0;
+      moved_last <= 1'b0;
+      down_last  <= 1'b0;
+      armed      <= 1'b1;
+    end else begin
+      code_last  <= phase_code;
+      step_last  <= cfg_phase_step;
+      moved_last <= tim_update && !reg_phase_wr;
+      down_last  <= tim_step[20];
+    end
+  end
+
+  logic [7:0] code_rise;
+  logic [7:0] code_fall;
+
+  assign code_rise = {1'b0, phase_code} - {1'b0, code_last};
+  assign code_fall = {1'b0, code_last} - {1'b0, phase_code};
+
+  // ---------------------------------------------------------------------------
+  // Code movement
+  // ---------------------------------------------------------------------------
+  // A positive step never lowers the code and a negative one never raises
+  // it, so a wrap between 0 and 127 fails one of the two.
+  a_code_up_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) moved_last && !down_last |->
+      phase_code >= code_last && code_rise <= {4'd0, step_last})
+  else $error("phase code rose by more than PHASE_STEP or fell on a positive step");
+
+  a_code_down_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) moved_last && down_last |->
+      phase_code <= code_last && code_fall <= {4'd0, step_last})
+  else $error("phase code fell by more than PHASE_STEP or rose on a negative step");
+
+  a_halt_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $past(
+      ctl_halt_t
+  ) && !$past(
+      reg_phase_wr
+  ) |-> $stable(
+      phase_code
+  ) && $stable(
+      tim_integ
+  ))
+  else $error("phase code or integral moved while timing was halted");
+
+  a_idle_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !$past(
+      tim_update
+  ) && !$past(
+      reg_phase_wr
+  ) |-> $stable(
+      phase_code
+  ) && $stable(
+      tim_integ
+  ))
+  else $error("phase code or integral moved without an update");
+
+  a_code_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $past(
+      reg_phase_wr
+  ) |-> phase_code == $past(
+      reg_wdata[6:0]
+  ) && tim_integ == '0)
+  else $error("PHASE_CODE write did not load the code and clear the integral");
+
+  // ---------------------------------------------------------------------------
+  // Rails
+  // ---------------------------------------------------------------------------
+  genvar rail;
+  generate
+    for (rail = 0; rail < 2; rail = rail + 1) begin : g_rail
+      a_rail_sticky :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed) $past(
+          tim_rail[rail]
+      ) && !$past(
+          reg_rail_clear[rail]
+      ) |-> tim_rail[rail])
+      else $error("rail bit %0d fell without a clear", rail);
+
+      a_rail_set_by_update :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed) tim_rail[rail] && !$past(
+          tim_rail[rail]
+      ) |-> tim_rail_event)
+      else $error("rail bit %0d rose without a rail event", rail);
+    end
+  endgenerate
+
+  a_rail_event_update :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) tim_rail_event |-> $past(
+      tim_update
+  ) && tim_rail != 2'b00)
+  else $error("rail event without an update that set a rail bit");
+
+  a_rail_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) tim_rail_event |-> (phase_code == 7'd0 && tim_rail[0]) || (phase_code == CODE_MAX && tim_rail[1]))
+  else $error("rail event with the code off its rail");
+
+endmodule
