@@ -127,6 +127,7 @@ void LqModel::datapath_reset() {
   cal_busy_ = false;
   cal_left_ = 0;
   cal_ended_ = false;
+  cal_watch_ = false;
   trims_unknown_ = false;
   dp_unknown_ = false;
   pending_ = false;
@@ -150,10 +151,8 @@ void LqModel::datapath_reset() {
   mon_copies_.clear();
   prbs_history_ = 0;
   prbs_words_.clear();
-  for (int v = 0; v < kPrbsDelay; ++v) {
-    prbs_[v] = LqPrbsState();
-    prbs_hi_copy_[v] = 0;
-  }
+  prbs_ = LqPrbsState();
+  prbs_hi_copy_ = 0;
   prbs_unknown_ = false;
 }
 
@@ -350,7 +349,7 @@ void LqModel::run_loops(const Registers& held, uint32_t held_gated) {
   tin.tim_track = aout.tim_track;
   std::copy(&aout.tim_x[0][0], &aout.tim_x[0][0] + 2 * kAdaptLanes, &tin.tim_x[0][0]);
   std::copy(&aout.tim_dec[0][0], &aout.tim_dec[0][0] + 2 * kAdaptLanes, &tin.tim_dec[0][0]);
-  if (timing_.clock(tin)) raise_irq(kIrqPhaseRail, now + 2, now + 2);
+  if (timing_.clock(tin)) raise_loop_irq(kIrqPhaseRail, now + 2);
 
   adapt_.clock(ain, commit_accepted);
   if (adapt_.unknown()) loop_unknown_ = true;
@@ -387,7 +386,7 @@ void LqModel::run_loops(const Registers& held, uint32_t held_gated) {
   if (trims_unknown_ && rst_n && (seq_.step() != kSeqIdle || ctl_.run_a || ctl_.run_t))
     loop_unknown_ = true;
   if (sout.cal_start && !cal_busy_) start_calibration();
-  if (seq_.clock(sin)) raise_irq(kIrqSeqDone, now + 2, now + 2);
+  if (seq_.clock(sin)) raise_loop_irq(kIrqSeqDone, now + 2);
 
   // Software gate clear acts after a commit of the same cycle
   if (loop_writes_.gate_clear)
@@ -399,37 +398,26 @@ void LqModel::run_prbs(const Registers& held) {
   for (int v = kPrbsDelay - 1; v > 0; --v) prbs_en_held_[v] = prbs_en_held_[v - 1];
   prbs_en_held_[0] = held.prbs_en;
 
+  // EN as held in cycle u, for the word on the output port in u = now - 3
+  const bool enable = prbs_en_held_[kPrbsDelay - 1];
+
   // Words up to c - 4 are cleared, the word of c - 3 is counted
-  if (loop_writes_.prbs_clear)
-    for (int v = 0; v < kPrbsDelay; ++v) prbs_[v].count = 0;
+  if (loop_writes_.prbs_clear) prbs_.count = 0;
 
   // Lock falls while the checker is off, with or without words
-  for (int v = 0; v < kPrbsDelay; ++v)
-    if (!prbs_en_held_[kPrbsDelay - 1 - v]) LqMonitor::prbs_word(prbs_[v], 0, lanes_, false);
+  if (!enable) LqMonitor::prbs_word(prbs_, 0, lanes_, false);
 
   while (!prbs_words_.empty() && prbs_words_.front().cycle + 3 <= now) {
     const PrbsWord word = prbs_words_.front();
     prbs_words_.pop_front();
     if (word.cycle + 3 != now) continue;
     if (!word.known) prbs_unknown_ = true;
-    int raised = 0;
-    for (int v = 0; v < kPrbsDelay; ++v)
-      if (LqMonitor::prbs_word(prbs_[v], word.checks, lanes_, prbs_en_held_[kPrbsDelay - 1 - v]))
-        ++raised;
-    if (raised == kPrbsDelay && !prbs_unknown_)
-      raise_irq(kIrqPrbsErr, now + 2, now + 2);
-    else if (raised || prbs_unknown_)
+    const bool raised = LqMonitor::prbs_word(prbs_, word.checks, lanes_, enable);
+    if (prbs_unknown_)
       irq_unknown_ |= 1u << kIrqPrbsErr;
+    else if (raised)
+      raise_irq(kIrqPrbsErr, now + 2, now + 2);
   }
-}
-
-bool LqModel::prbs_exact() const {
-  if (prbs_unknown_) return false;
-  for (int v = 1; v < kPrbsDelay; ++v)
-    if (prbs_[v].lock != prbs_[0].lock || prbs_[v].count != prbs_[0].count ||
-        prbs_hi_copy_[v] != prbs_hi_copy_[0])
-      return false;
-  return true;
 }
 
 // ----------------------------------------------------------------------------
@@ -495,32 +483,43 @@ void LqModel::accept_word(const std::vector<int>& raw) {
   }
 
   // Calibration
-  if (cal_busy_) {
-    int sums[kSubAdc] = {};
+  if (cal_ended_ && now > cal_end_cycle_ + 10) cal_watch_ = false;
+  if (cal_busy_ || cal_watch_) {
+    int64_t sums[kSubAdc] = {};
+    uint32_t counts[kSubAdc] = {};
     for (int n = 0; n < lanes_; ++n) {
-      int x = word.trimmed[n];
-      sums[(phase_before + n) % kSubAdc] += (x > 0) - (x < 0);
+      const int k = (phase_before + n) % kSubAdc;
+      sums[k] += word.trimmed[n];
+      ++counts[k];
+      cal_magnitude_[k] += static_cast<uint64_t>(std::abs(word.trimmed[n]));
     }
-    // Trims are exact while no accumulator comes near its limit, whichever
-    // words the engine takes at its start and end
-    const int limit = 1 << regs_.cal_shift;
-    const int margin = 8 * ((lanes_ + kSubAdc - 1) / kSubAdc);
+
+    // Trims are exact while no block that the engine may form, whichever
+    // words it takes at its start and end, can give a correction
+    const uint64_t block = uint64_t(1) << cal_shift_;
+    const uint64_t margin = 8 * ((lanes_ + kSubAdc - 1) / kSubAdc);
+    const uint64_t moves = cal_shift_ ? uint64_t(1) << (cal_shift_ - 1) : 1;
     for (int k = 0; k < kSubAdc; ++k) {
-      cal_acc_[k] += sums[k];
-      if (std::abs(cal_acc_[k]) + margin >= limit) trims_unknown_ = true;
-      if (cal_acc_[k] >= limit) {
-        datapath_.set_trim(k, std::min(63, datapath_.trim(k) + 1));
-        cal_acc_[k] = 0;
-      } else if (cal_acc_[k] <= -limit) {
-        datapath_.set_trim(k, std::max(-64, datapath_.trim(k) - 1));
-        cal_acc_[k] = 0;
-      }
+      cal_total_[k] += counts[k];
+      if (cal_total_[k] + margin >= block && cal_magnitude_[k] >= moves) trims_unknown_ = true;
     }
-    if (--cal_left_ == 0) {
-      cal_busy_ = false;
-      cal_ended_ = true;
-      cal_end_cycle_ = now;
-      raise_irq(kIrqCalDone, now + 1, now + 10);
+
+    if (cal_busy_) {
+      for (int k = 0; k < kSubAdc; ++k) {
+        cal_sum_[k] += sums[k];
+        cal_count_[k] += counts[k];
+        if (cal_count_[k] < block) continue;
+        datapath_.set_trim(k, calibration_trim(datapath_.trim(k), cal_sum_[k], cal_shift_));
+        cal_sum_[k] = 0;
+        cal_count_[k] = 0;
+      }
+      if (--cal_left_ == 0) {
+        cal_busy_ = false;
+        cal_ended_ = true;
+        cal_watch_ = true;
+        cal_end_cycle_ = now;
+        raise_irq(kIrqCalDone, now + 1, now + 10);
+      }
     }
   }
 
@@ -533,6 +532,15 @@ void LqModel::accept_word(const std::vector<int>& raw) {
 // ----------------------------------------------------------------------------
 void LqModel::raise_irq(int bit, uint64_t earliest, uint64_t latest) {
   irq_events_.push_back({bit, earliest, latest});
+}
+
+// An event of inexact loop state may come in another cycle or not at all, so
+// its bit is left out of compare instead of being set
+void LqModel::raise_loop_irq(int bit, uint64_t cycle) {
+  if (loop_unknown_)
+    irq_unknown_ |= 1u << bit;
+  else
+    raise_irq(bit, cycle, cycle);
 }
 
 void LqModel::update_irq(uint64_t now) {
@@ -564,11 +572,24 @@ void LqModel::commit_shadow(bool gate_enable, int gate_thresh) {
   pending_applied_ = false;
 }
 
+// floor((a + 2^(S-1)) / 2^S), and no rounding term for S = 0
+int LqModel::calibration_trim(int trim, int64_t sum, int shift) {
+  const int64_t half = shift ? int64_t(1) << (shift - 1) : 0;
+  const int64_t step = (sum + half) >> shift;
+  const int64_t next = trim + step;
+  return static_cast<int>(next < -64 ? -64 : (next > 63 ? 63 : next));
+}
+
 void LqModel::start_calibration() {
   cal_busy_ = true;
   cal_left_ = regs_.cal_words;
+  cal_shift_ = regs_.cal_shift;
   cal_ended_ = false;
-  std::fill(cal_acc_, cal_acc_ + kSubAdc, 0);
+  cal_watch_ = false;
+  std::fill(cal_sum_, cal_sum_ + kSubAdc, 0);
+  std::fill(cal_count_, cal_count_ + kSubAdc, 0);
+  std::fill(cal_total_, cal_total_ + kSubAdc, 0);
+  std::fill(cal_magnitude_, cal_magnitude_ + kSubAdc, 0);
   if (cal_left_ == 0) {
     cal_busy_ = false;
     cal_ended_ = true;
@@ -721,6 +742,8 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
     case kRegCalShift:
       if ((data & 0xF) > static_cast<uint32_t>(kCalShiftMax)) return true;
       regs_.cal_shift = data & 0xF;
+      // Whether a running engine sees the new value is not specified
+      if (cal_busy_ && regs_.cal_shift != cal_shift_) trims_unknown_ = true;
       return false;
     case kRegMainPos:
       if ((data & 7) < 1 || (data & 7) > 4) return true;
@@ -1018,7 +1041,7 @@ bool LqModel::read_loop_register(uint32_t addr, uint32_t& value, Out& out) {
       loop_state = true;
       break;
     case kRegTimingInteg:
-      value = dp ? 0 : field(timing_.integral(), 20);
+      value = dp ? 0 : static_cast<uint32_t>(timing_.integral());
       loop_state = true;
       break;
     case kRegMonCtrl:
@@ -1035,16 +1058,16 @@ bool LqModel::read_loop_register(uint32_t addr, uint32_t& value, Out& out) {
       value = regs_.prbs_en ? 1 : 0;
       break;
     case kRegPrbsStatus:
-      value = dp ? 0 : (prbs_[0].lock ? 1 : 0);
+      value = dp ? 0 : (prbs_.lock ? 1 : 0);
       prbs_state = true;
       break;
     case kRegPrbsErrLo:
-      value = dp ? 0 : static_cast<uint32_t>(prbs_[0].count);
-      for (int v = 0; v < kPrbsDelay; ++v) prbs_hi_copy_[v] = dp ? 0 : prbs_[v].count >> 32;
+      value = dp ? 0 : static_cast<uint32_t>(prbs_.count);
+      prbs_hi_copy_ = dp ? 0 : prbs_.count >> 32;
       prbs_state = true;
       break;
     case kRegPrbsErrHi:
-      value = dp ? 0 : static_cast<uint32_t>(prbs_hi_copy_[0]);
+      value = dp ? 0 : static_cast<uint32_t>(prbs_hi_copy_);
       prbs_state = true;
       break;
     case kRegSeqCtrl:

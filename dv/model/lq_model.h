@@ -148,17 +148,18 @@ constexpr int      kLosLevelReset  = 8;
 constexpr int      kLosWindowReset = 64;
 constexpr int      kLosOnPerLane   = 4;
 constexpr int      kLosOffPerLane  = 16;
-constexpr int      kCalWordsReset  = 4096;
-constexpr int      kCalShiftReset  = 6;
+constexpr int      kCalWordsReset  = 2048;
+constexpr int      kCalShiftReset  = 12;
 constexpr int      kCalShiftMax    = 14;
 constexpr uint32_t kAdaptCtrlReset = 0x70;
-constexpr uint32_t kStepAcqReset   = 0x8833;
-constexpr uint32_t kStepTrkReset   = 0x6611;
+constexpr uint32_t kStepAcqReset   = 0x8873;
+constexpr uint32_t kStepTrkReset   = 0x6651;
 constexpr uint32_t kCommitIntvlReset = 16;
 constexpr int      kLevelInitReset[4] = {-384, -128, 128, 384};
 constexpr uint32_t kGatePeriodReset = 64;
 constexpr uint32_t kGateLengthReset = 256;
-constexpr uint32_t kTimingGainReset = 0xC6A4;
+constexpr uint32_t kReleaseCountMax = 65535;
+constexpr uint32_t kTimingGainReset = 0xE3C2;
 constexpr int      kPhaseStepReset = 1;
 constexpr uint32_t kMonWindowReset = 4096;
 constexpr uint32_t kSeqLenReset[4] = {256, 2048, 4096, 2048};
@@ -270,14 +271,15 @@ class LqDatapath {
 //                         phase_code()
 //   LqModel::monitor()    running(), finished(), window_words()
 //   LqModel::monitor_copy(), monitor_windows()  ERRPOW, ERRCNT, HIST, MON_COUNT
-//   LqModel::prbs(v), prbs_exact()  lock and count, per EN alignment v
+//   LqModel::prbs(), prbs_exact()  lock and count of the PRBS checker
 //   LqModel::sequencer()  step(), done(), frozen(), word_count()
 //   LqModel::controls()   effective controls of section 7.1 in the last cycle
 //   LqModel::loops_exact()  false once sequencing or adaptation left what the
 //                         specification fixes; Out.phase_known and the loop
 //                         register masks follow it
 // Pure arithmetic: LqAdapt::round_param, saturate_acc, sign, update;
-// LqTiming::detector, loop; LqMonitor::hist_bin, prbs_checks, prbs_word.
+// LqTiming::detector, loop; LqMonitor::hist_bin, prbs_checks, prbs_word;
+// LqModel::calibration_trim.
 
 // Effective controls of one cycle
 struct LqControls {
@@ -471,7 +473,7 @@ class LqTiming {
     int phase_code = lq::kPhaseMid;
     unsigned rails = 0;
     bool rail_event = false;
-    int integral = 0;
+    int32_t integral = 0;
   };
 
   LqTiming() { reset(); }
@@ -483,10 +485,10 @@ class LqTiming {
   // Pure arithmetic
   static int detector(const int x[][2], const int dec[][2]);
   // Returns the rail bits reached by the update
-  static unsigned loop(int& pa, int& integral, int ted, int kp, int ki, int step);
+  static unsigned loop(int& pa, int32_t& integral, int ted, int kp, int ki, int step);
 
   int phase_accumulator() const { return pa_; }
-  int integral() const { return integral_; }
+  int32_t integral() const { return integral_; }
   unsigned rails() const { return rails_; }
   int phase_code() const { return pa_ >> lq::kPhaseFrac; }
 
@@ -494,7 +496,7 @@ class LqTiming {
   void reset();
 
   int pa_ = 0;
-  int integral_ = 0;
+  int32_t integral_ = 0;
   unsigned rails_ = 0;
   bool event_ = false;
   bool token_valid_ = false;
@@ -674,10 +676,12 @@ class LqModel {
   // Monitor copies as registers read them, and MON_COUNT
   const LqMonitorSums& monitor_copy() const { return mon_copy_; }
   uint32_t monitor_windows() const { return mon_count_; }
-  // PRBS state as read in this cycle; variant v samples PRBS_CTRL.EN in cycle
-  // u + v for a word on the output port in cycle u
-  const LqPrbsState& prbs(int variant = 0) const { return prbs_[variant]; }
-  bool prbs_exact() const;
+  // PRBS state as read in this cycle
+  const LqPrbsState& prbs() const { return prbs_; }
+  bool prbs_exact() const { return !prbs_unknown_; }
+
+  // New trim after a calibration block with sample sum a
+  static int calibration_trim(int trim, int64_t sum, int shift);
 
   // Next scheduled change of the los port, if any
   bool next_los_change(uint64_t& cycle, bool& value) const {
@@ -771,6 +775,7 @@ class LqModel {
   void apb_read(uint32_t addr, Out& out);
   void accept_word(const std::vector<int>& raw);
   void raise_irq(int bit, uint64_t earliest, uint64_t latest);
+  void raise_loop_irq(int bit, uint64_t cycle);
   void update_irq(uint64_t now);
   bool pending_now() const;
   bool cal_uncertain() const;
@@ -835,8 +840,8 @@ class LqModel {
   uint32_t prbs_history_ = 0;
   std::deque<PrbsWord> prbs_words_;
   bool prbs_en_held_[lq::kPrbsDelay] = {};  // PRBS_CTRL.EN of this and the last three cycles
-  LqPrbsState prbs_[lq::kPrbsDelay];
-  uint64_t prbs_hi_copy_[lq::kPrbsDelay] = {};
+  LqPrbsState prbs_;
+  uint64_t prbs_hi_copy_ = 0;
   bool prbs_unknown_ = false;
   bool mon_unknown_ = false;
   bool held_cal_busy_ = false;
@@ -863,8 +868,13 @@ class LqModel {
   // Calibration
   bool cal_busy_ = false;
   uint32_t cal_left_ = 0;
-  int cal_acc_[lq::kSubAdc] = {};
+  int cal_shift_ = lq::kCalShiftReset;    // CAL_SHIFT at the start
+  int64_t cal_sum_[lq::kSubAdc] = {};     // a_k
+  uint32_t cal_count_[lq::kSubAdc] = {};  // n_k
+  uint64_t cal_total_[lq::kSubAdc] = {};  // samples and magnitudes since the start
+  uint64_t cal_magnitude_[lq::kSubAdc] = {};
   uint64_t cal_end_cycle_ = 0;
   bool cal_ended_ = false;
+  bool cal_watch_ = false;  // words after the end that the engine may still take
   bool trims_unknown_ = false;
 };

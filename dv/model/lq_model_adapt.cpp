@@ -129,7 +129,7 @@ void LqAdapt::outputs(const In& in, Out& out) const {
     out.commit = true;
     out.gate_enable = gate_enable(in);
     out.gate_clear = out.gate_enable && in.cfg.gate_period != 0 &&
-                     release_count_ + 1 >= in.cfg.gate_period;
+                     std::min(release_count_ + 1, kReleaseCountMax) >= in.cfg.gate_period;
   }
 
   // Timing token, dropped by halt_t in its own cycle
@@ -236,7 +236,7 @@ void LqAdapt::clock(const In& in, bool accept) {
     if (commit.cycle != cycle_ || !out.commit || !accept) continue;
     if (!commit.track) acq_next = true;
     if (out.gate_enable) {
-      ++release_count_;
+      release_count_ = std::min(release_count_ + 1, kReleaseCountMax);
       if (in.cfg.gate_period != 0 && release_count_ >= in.cfg.gate_period) {
         release_count_ = 0;
         release_next = true;

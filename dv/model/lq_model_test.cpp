@@ -262,6 +262,7 @@ void test_timing(bool dfe) {
 // ----------------------------------------------------------------------------
 // Calibration converges on the injected offsets
 // ----------------------------------------------------------------------------
+// Words and shift of 0 keep the reset values
 void test_calibration(int lanes, int words, int shift, uint32_t seed) {
   Driver d(lanes, false);
   d.reset();
@@ -269,8 +270,8 @@ void test_calibration(int lanes, int words, int shift, uint32_t seed) {
   auto uniform = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); };
   int offset[kSubAdc];
   for (int k = 0; k < kSubAdc; ++k) offset[k] = uniform(-12, 12);
-  d.write(kRegCalWords, words);
-  d.write(kRegCalShift, shift);
+  if (words) d.write(kRegCalWords, words);
+  if (shift) d.write(kRegCalShift, shift);
   d.write(kRegCmd, kCmdCalStart);
   uint64_t index = 0;
   while (d.model.cal_busy()) {
@@ -284,6 +285,111 @@ void test_calibration(int lanes, int words, int shift, uint32_t seed) {
     worst = std::max(worst, std::abs(d.model.datapath().trim(k) - offset[k]));
   check(worst <= 1, "calibration " + std::to_string(lanes) + " lanes seed " + std::to_string(seed),
         "worst error " + std::to_string(worst));
+}
+
+// ----------------------------------------------------------------------------
+// Calibration blocks, computed by hand
+// ----------------------------------------------------------------------------
+void test_calibration_arithmetic() {
+  check(LqModel::calibration_trim(0, 2048, 12) == 1 && LqModel::calibration_trim(0, 2047, 12) == 0,
+        "block mean rounds half up");
+  check(LqModel::calibration_trim(0, -2048, 12) == 0 && LqModel::calibration_trim(0, -2049, 12) == -1,
+        "block mean of negative halves");
+  check(LqModel::calibration_trim(5, 4096 * 7 + 100, 12) == 12, "trim moves by the mean");
+  check(LqModel::calibration_trim(0, -3, 0) == -3 && LqModel::calibration_trim(2, 1, 1) == 3,
+        "shifts 0 and 1");
+  check(LqModel::calibration_trim(60, 10 << 4, 4) == 63 &&
+            LqModel::calibration_trim(-60, -(10 << 4), 4) == -64,
+        "trim saturates at -64 and 63");
+}
+
+// Raw sample m of a stream (sub-ADC m mod 16, its sample m / 16)
+int block_sample(int m) {
+  static const int values[16][4] = {
+      {1, 2, 3, 0},     {-1, -1, -1, -1}, {-1, -1, 0, 0},   {-1, -1, -1, 0},
+      {1, 1, 0, 0},     {1, 0, 0, 0},     {7, 7, 7, 7},     {0, 0, 0, 0},
+      {-64, -64, -64, -64}, {63, 63, 63, 63}, {-2, -2, -2, -1}, {2, 2, 2, 1},
+      {20, 20, 20, 20}, {20, 20, 20, 20}, {20, 20, 20, 20}, {20, 20, 20, 20}};
+  return values[m % kSubAdc][m / kSubAdc];
+}
+
+void test_calibration_blocks() {
+  // Three words of 20 lanes: sub-ADCs 0 to 11 reach n = 4 = 2^2 with the last
+  // word, 12 to 15 hold 3 samples. Trims 6 and 7 start at 5 and -3.
+  Driver d(20, false);
+  d.reset();
+  d.write(kRegTrim0 + 4, (5u << 16) | (0x7Du << 24));
+  d.write(kRegCalWords, 3);
+  d.write(kRegCalShift, 2);
+  d.write(kRegCmd, kCmdCalStart);
+  d.valid = true;
+  for (int w = 0; w < 3; ++w) {
+    for (int n = 0; n < 20; ++n) d.samples[n] = block_sample(20 * w + n);
+    d.step();
+  }
+  d.valid = false;
+  const int expected[kSubAdc] = {2, -1, 0, -1, 1, 0, 7, 0, -64, 63, -2, 2, 0, 0, 0, 0};
+  std::string seen;
+  bool match = !d.model.cal_busy();
+  for (int k = 0; k < kSubAdc; ++k) {
+    match &= d.model.datapath().trim(k) == expected[k];
+    seen += " " + std::to_string(d.model.datapath().trim(k));
+  }
+  check(match, "calibration blocks of 2^2 samples", seen);
+
+  // CAL_SHIFT 0: every word ends a block; two samples of sub-ADCs 0 to 3
+  Driver z(20, false);
+  z.reset();
+  z.write(kRegTrim0, 60u | (0x44u << 8));
+  z.write(kRegCalWords, 1);
+  z.write(kRegCalShift, 0);
+  z.write(kRegCmd, kCmdCalStart);
+  for (int& x : z.samples) x = 0;
+  z.samples[0] = z.samples[16] = 63;
+  z.samples[1] = z.samples[17] = -64;
+  z.samples[2] = 5;
+  z.samples[18] = -2;
+  z.samples[4] = -7;
+  z.valid = true;
+  z.step();
+  z.valid = false;
+  check(z.model.datapath().trim(0) == 63 && z.model.datapath().trim(1) == -64 &&
+            z.model.datapath().trim(2) == 3 && z.model.datapath().trim(3) == 0 &&
+            z.model.datapath().trim(4) == -7 && z.model.datapath().trim(5) == 0,
+        "CAL_SHIFT 0 adds the block sum, saturating");
+
+  // An all-zero stream keeps the trims exact through blocks
+  Driver q(20, false);
+  q.reset();
+  q.write(kRegCalWords, 400);
+  q.write(kRegCalShift, 1);
+  q.write(kRegCmd, kCmdCalStart);
+  for (int& x : q.samples) x = 0;
+  q.valid = true;
+  for (int w = 0; w < 420; ++w) q.step();
+  q.valid = false;
+  uint32_t trims = q.read(kRegTrim0 + 8);
+  check(!q.model.cal_busy() && trims == 0 && q.out.prdata_mask == 0xFFFFFFFFu,
+        "all-zero stream leaves the trims exact");
+
+  // Reset values at 20 lanes: 2048 words give 2560 samples, below one block
+  Driver r(20, false);
+  r.reset();
+  std::mt19937 rng(3);
+  r.write(kRegCmd, kCmdCalStart);
+  while (r.model.cal_busy()) r.word(rng);
+  trims = r.read(kRegTrim0);
+  check(trims == 0 && r.out.prdata_mask == 0xFFFFFFFFu, "no block at 20 lanes with reset values");
+
+  // A block that may end moves the trims out of compare
+  Driver u(20, false);
+  u.reset();
+  u.write(kRegCalWords, 40);
+  u.write(kRegCalShift, 4);
+  u.write(kRegCmd, kCmdCalStart);
+  while (u.model.cal_busy()) u.word(rng);
+  u.read(kRegTrim0);
+  check(u.out.prdata_mask == 0, "trims not compared after blocks");
 }
 
 // ----------------------------------------------------------------------------
@@ -369,33 +475,83 @@ void test_timing_arithmetic() {
   }
   check(LqTiming::detector(x, dec) == -150, "Mueller-Muller sum");
 
+  // I' = I + ted, d = (ted >>> KP) + (I' >>> KI): -10 + floor(-150 / 1024) = -11
   int pa = 64 << 12;
-  int integral = 0;
+  int32_t integral = 0;
   unsigned rail = LqTiming::loop(pa, integral, -150, 4, 10, 1);
-  check(rail == 0 && integral == -1 && pa == (64 << 12) - 11, "loop step, shifts floor");
+  check(rail == 0 && integral == -150 && pa == (64 << 12) - 11, "loop step, shifts floor");
 
+  // Reset acquisition gains: 1000 / 4 + 6000 / 4096 = 250 + 1
+  pa = 64 << 12;
+  integral = 5000;
+  LqTiming::loop(pa, integral, 1000, 2, 12, 1);
+  check(integral == 6000 && pa == (64 << 12) + 251, "reset acquisition gains");
+  pa = 64 << 12;
+  integral = 0;
+  LqTiming::loop(pa, integral, -1, 3, 14, 1);
+  check(integral == -1 && pa == (64 << 12) - 2, "both shifts of -1 give -1");
+
+  // Step limit in the direction of ted holds I
+  pa = 64 << 12;
+  integral = 2000;
+  rail = LqTiming::loop(pa, integral, 3000, 0, 0, 1);
+  check(rail == 0 && pa == (64 << 12) + 4096 && integral == 2000, "step limit holds the integral");
+  pa = 64 << 12;
+  integral = -2000;
+  LqTiming::loop(pa, integral, -3000, 0, 0, 2);
+  check(pa == (64 << 12) - 8000 && integral == -5000, "no limit met, integral moves");
+  pa = 64 << 12;
+  integral = 10000;
+  LqTiming::loop(pa, integral, -100, 0, 0, 1);
+  check(pa == (64 << 12) + 4096 && integral == 9900, "limit against ted, integral moves");
+  pa = 64 << 12;
+  integral = 0;
+  LqTiming::loop(pa, integral, 4096, 0, 15, 1);
+  check(pa == (64 << 12) + 4096 && integral == 4096, "d exactly at the limit is not limited");
+
+  // Rails
   pa = 5;
   integral = 0;
   rail = LqTiming::loop(pa, integral, -3840, 0, 0, 15);
   check(rail == kRailLow && pa == 0 && integral == 0, "low rail holds the integral");
-
+  pa = 5;
+  integral = 1000;
+  rail = LqTiming::loop(pa, integral, -40, 8, 0, 15);
+  check(rail == 0 && pa == 964 && integral == 960, "floor of a small negative ted");
+  pa = 5;
+  integral = -1000;
+  rail = LqTiming::loop(pa, integral, 40, 0, 0, 15);
+  check(rail == kRailLow && pa == 0 && integral == -960, "low rail, ted away from it");
   pa = kPhaseAccMax - 10;
   integral = 0;
   rail = LqTiming::loop(pa, integral, 3000, 0, 15, 1);
-  check(rail == kRailHigh && pa == kPhaseAccMax && integral == 0, "high rail, q = 0");
+  check(rail == kRailHigh && pa == kPhaseAccMax && integral == 0, "high rail holds the integral");
   pa = kPhaseAccMax - 10;
-  integral = 7;
-  rail = LqTiming::loop(pa, integral, 3000, 0, 0, 1);
-  check(rail == kRailHigh && integral == 7, "high rail holds a rising integral");
+  integral = 100000;
+  rail = LqTiming::loop(pa, integral, -5, 0, 0, 15);
+  check(rail == kRailHigh && pa == kPhaseAccMax && integral == 99995,
+        "high rail, ted below zero, integral moves");
 
+  // 32-bit integral, no wrap
   pa = 64 << 12;
-  integral = (1 << 19) - 11;
-  LqTiming::loop(pa, integral, 100, 15, 0, 1);
-  check(integral == (1 << 19) - 1 && pa == (64 << 12) + 4096, "integral saturates, d limited");
+  integral = INT32_MAX - 10;
+  LqTiming::loop(pa, integral, 100, 15, 15, 15);
+  check(integral == INT32_MAX - 10 && pa == (64 << 12) + 15 * 4096, "integral at the top held");
+  pa = 64 << 12;
+  integral = INT32_MIN + 10;
+  LqTiming::loop(pa, integral, 3000, 15, 15, 15);
+  check(integral == INT32_MIN + 3010 && pa == (64 << 12) - 15 * 4096,
+        "integral at the bottom moves up");
+  pa = 64 << 12;
+  integral = (1 << 20) - 100;
+  LqTiming::loop(pa, integral, 200, 15, 14, 15);
+  check(integral == (1 << 20) + 100 && pa == (64 << 12) + 64, "integral beyond 20 bits");
+
+  // Step 0 holds the phase, and ted < 0 meets the limit 0
   pa = 64 << 12;
   integral = 0;
   LqTiming::loop(pa, integral, -3000, 0, 15, 0);
-  check(pa == 64 << 12 && integral == -1, "step 0 holds the phase");
+  check(pa == 64 << 12 && integral == 0, "step 0 holds the phase and the integral");
 }
 
 // ----------------------------------------------------------------------------
@@ -511,7 +667,8 @@ void test_adapt_cycles(bool dfe) {
   // Cold start
   check(d.read(kRegLevel0 + 12) == 384 && d.read(kRegLevel0) == static_cast<uint32_t>(-384),
         "LEVELs after the cold start" + tag);
-  check(d.read(kRegAdaptCtrl) == 0x70 && d.read(kRegStepAcq) == 0x8833 &&
+  check(d.read(kRegAdaptCtrl) == 0x70 && d.read(kRegStepAcq) == 0x8873 &&
+            d.read(kRegStepTrk) == 0x6651 &&
             d.read(kRegCommitIntvl) == 16 && d.read(kRegGatePeriod) == 64 &&
             d.read(kRegGateLength) == 256 && d.read(kRegLevelInit0 + 4) == static_cast<uint32_t>(-128),
         "adaptation reset values" + tag);
@@ -604,7 +761,8 @@ void test_timing_cycles(bool dfe) {
   Driver d(20, dfe);
   d.reset();
   d.los_off(rng);
-  check(d.read(kRegTimingGain) == 0xC6A4 && d.read(kRegPhaseStep) == 1 && d.read(kRegPhaseCode) == 64,
+  check(d.read(kRegTimingGain) == 0xE3C2 && d.read(kRegPhaseStep) == 1 &&
+            d.read(kRegPhaseCode) == 64 && d.read(kRegTimingInteg) == 0,
         "timing reset values" + tag);
 
   d.write(kRegTimingGain, 0x00F0);
@@ -627,8 +785,7 @@ void test_timing_cycles(bool dfe) {
     ted += seen.extended[n + kHist - main_pos] * kAmplitude[previous] -
            seen.extended[n + kHist - main_pos - 1] * kAmplitude[seen.levels[n]];
   }
-  const int q = ted >> 15;
-  const int pa = (64 << 12) + saturate(ted + q, -15 * 4096, 15 * 4096);
+  const int pa = (64 << 12) + saturate(ted + (ted >> 15), -15 * 4096, 15 * 4096);
   d.idle_until(t + delay + 2);
   d.step();
   check(d.out.phase_code == 64, "phase_code held in t + D + 2" + tag);
@@ -636,7 +793,7 @@ void test_timing_cycles(bool dfe) {
   check(d.out.phase_code == pa >> 12 && d.model.timing().phase_accumulator() == pa,
         "phase_code in t + D + 3" + tag,
         std::to_string(d.out.phase_code) + " expected " + std::to_string(pa >> 12));
-  check(d.read(kRegTimingInteg) == static_cast<uint32_t>(q), "TIMING_INTEG" + tag);
+  check(d.read(kRegTimingInteg) == static_cast<uint32_t>(ted), "TIMING_INTEG" + tag);
 
   // HOLD discards and admits a code write
   d.write(kRegTimingCtrl, kTimingRun | kTimingHold);
@@ -725,6 +882,45 @@ void test_sequencer_cycles(bool dfe) {
   d.valid = false;
 }
 
+// A start while los is 1 enters OFFSET frozen and starts no calibration
+void test_sequencer_los_start() {
+  std::mt19937 rng(41);
+  Driver d(20, false);
+  d.reset();
+  d.write(kRegSeqCtrl, kSeqEnable);
+  d.write(kRegCmd, kCmdSeqStart);
+  d.step();
+  check(d.model.sequencer().step() == kSeqOffset && d.model.sequencer().frozen() &&
+            !d.model.cal_busy(),
+        "start with los at 1 enters OFFSET frozen");
+  d.los_off(rng);
+  check(d.model.sequencer().step() == kSeqOffset && !d.model.sequencer().frozen() &&
+            d.model.cal_busy(),
+        "OFFSET restarts and calibrates once los falls");
+}
+
+// OFFSET that ends with the calibration leaves SEQ_DONE out of compare
+void test_sequencer_uncertain_end() {
+  std::mt19937 rng(43);
+  Driver d(20, false);
+  d.reset();
+  d.los_off(rng);
+  d.write(kRegCalWords, 20);
+  d.write(kRegSeqLen0, 10);
+  d.write(kRegSeqLen0 + 4, 2);
+  d.write(kRegSeqLen0 + 8, 2);
+  d.write(kRegIrqEnable, 1u << kIrqSeqDone);
+  d.write(kRegSeqCtrl, kSeqEnable);
+  d.valid = true;
+  d.write(kRegCmd, kCmdSeqStart);
+  for (int i = 0; i < 60 && d.model.sequencer().step() != kSeqTrack; ++i) d.step();
+  d.step();
+  d.step();
+  d.valid = false;
+  check(d.model.sequencer().step() == kSeqTrack && !d.model.loops_exact() && !d.out.irq_known,
+        "SEQ_DONE not compared after an uncertain OFFSET end");
+}
+
 // ----------------------------------------------------------------------------
 // Monitor window and PRBS checker at the registers
 // ----------------------------------------------------------------------------
@@ -796,6 +992,45 @@ void test_monitor_cycles(bool dfe) {
   d.write(kRegPrbsCtrl, 0);
   d.idle_until(d.model.cycle() + 4);
   check(d.read(kRegPrbsStatus) == 0 && d.model.prbs_exact(), "lock falls with PRBS_CTRL.EN 0" + tag);
+
+  // The bit history runs while EN is 0, so the checker locks on the next four words
+  for (int w = 0; w < 6; ++w) send(false);
+  d.write(kRegPrbsCtrl, 1);
+  for (int w = 0; w < 4; ++w) send(false);
+  d.idle_until(d.model.cycle() + 12);
+  check(d.read(kRegPrbsStatus) == 1 && d.read(kRegPrbsErrLo) == 0,
+        "history advances while EN is 0" + tag);
+
+  // EN as held in the output cycle u of the word. Input lane 0 leaves as
+  // output lane 2 and keeps its three checks in one word.
+  auto send_error = [&]() {
+    std::vector<uint8_t> levels = prbs_levels(lfsr, 20);
+    levels[0] ^= 1;
+    for (int n = 0; n < 20; ++n) d.samples[n] = sample_of_level[levels[n]];
+    d.valid = true;
+    const uint64_t cycle = d.model.cycle();
+    d.step();
+    d.valid = false;
+    return cycle + d.model.latency();
+  };
+  for (bool held : {false, true}) {
+    const std::string when = held ? " EN 1 in u" : " EN 0 in u";
+    d.write(kRegPrbsCtrl, 1);
+    for (int w = 0; w < 8; ++w) send(false);
+    d.idle_until(d.model.cycle() + 12);
+    d.write(kRegCmd, kCmdPrbsClear);
+    const uint64_t word_u = send_error();
+    d.write_at(held ? word_u : word_u - 1, kRegPrbsCtrl, 0);
+    d.idle_until(word_u + 3);
+    const bool before = d.model.prbs().lock && d.model.prbs().count == 0;
+    d.step();
+    const bool at_u4 = d.model.prbs().lock == held && d.model.prbs().count == (held ? 3u : 0u);
+    d.step();
+    const bool at_u5 = !d.model.prbs().lock;
+    check(before && at_u4 && at_u5, "PRBS word of cycle u" + when + tag,
+          std::to_string(before) + std::to_string(at_u4) + std::to_string(at_u5));
+    check(d.read(kRegPrbsErrLo) == (held ? 3u : 0u), "PRBS_ERR_LO" + when + tag);
+  }
 }
 
 }  // namespace
@@ -804,6 +1039,7 @@ int main() {
   test_arithmetic();
   test_adapt_arithmetic();
   test_timing_arithmetic();
+  test_calibration_arithmetic();
   test_monitor_arithmetic();
   test_sequencer_controls();
   for (bool dfe : {false, true})
@@ -816,10 +1052,14 @@ int main() {
     test_sequencer_cycles(dfe);
     test_monitor_cycles(dfe);
   }
+  test_calibration_blocks();
+  test_sequencer_los_start();
+  test_sequencer_uncertain_end();
   for (uint32_t seed = 1; seed <= 20; ++seed) {
-    test_calibration(20, 6000, 7, seed);
-    test_calibration(160, 1000, 7, seed);
+    test_calibration(20, 6000, 10, seed);
+    test_calibration(160, 1000, 10, seed);
   }
+  for (uint32_t seed = 1; seed <= 4; ++seed) test_calibration(160, 0, 0, seed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

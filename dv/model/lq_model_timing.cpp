@@ -1,6 +1,8 @@
 // ============================================================================
 // lq_model_timing.cpp : timing recovery cycle model
 // ============================================================================
+#include <cstdint>
+
 #include "lq_model.h"
 
 using namespace lq;
@@ -16,14 +18,15 @@ int LqTiming::detector(const int x[][2], const int dec[][2]) {
   return ted;
 }
 
-unsigned LqTiming::loop(int& pa, int& integral, int ted, int kp, int ki, int step) {
-  const int q = ted >> ki;
-  const int next_integral = saturate(integral + q, -(1 << 19), (1 << 19) - 1);
-  const int limit = step << kPhaseFrac;
-  const int d = saturate((ted >> kp) + next_integral, -limit, limit);
+unsigned LqTiming::loop(int& pa, int32_t& integral, int ted, int kp, int ki, int step) {
+  const int64_t sum = static_cast<int64_t>(integral) + ted;
+  const int64_t next_integral = sum > INT32_MAX ? INT32_MAX : (sum < INT32_MIN ? INT32_MIN : sum);
+  const int64_t limit = static_cast<int64_t>(step) << kPhaseFrac;
+  const int64_t unlimited = (static_cast<int64_t>(ted) >> kp) + (next_integral >> ki);
+  const int64_t d = unlimited < -limit ? -limit : (unlimited > limit ? limit : unlimited);
 
   unsigned rail = 0;
-  const int target = pa + d;
+  const int64_t target = pa + d;
   if (target < 0) {
     pa = 0;
     rail = kRailLow;
@@ -31,12 +34,14 @@ unsigned LqTiming::loop(int& pa, int& integral, int ted, int kp, int ki, int ste
     pa = kPhaseAccMax;
     rail = kRailHigh;
   } else {
-    pa = target;
+    pa = static_cast<int>(target);
   }
 
-  // The integral stops where it would push further into a rail
-  const bool held = (rail == kRailLow && q < 0) || (rail == kRailHigh && q > 0);
-  if (!held) integral = next_integral;
+  // I stops when ted points past a limit that changed d or PA in this update
+  const bool low = unlimited < -limit || rail == kRailLow;
+  const bool high = unlimited > limit || rail == kRailHigh;
+  const bool held = (ted < 0 && low) || (ted > 0 && high);
+  if (!held) integral = static_cast<int32_t>(next_integral);
   return rail;
 }
 
