@@ -42,7 +42,7 @@ lint-slang:
 # ----------------------------------------------------------------------------
 # Tests, proof and channel runs
 # ----------------------------------------------------------------------------
-test: ffe_unit dfe_unit channel_check tb_test test-alt
+test: ffe_unit dfe_unit adapt_unit channel_check tb_test test-alt
 
 formal: formal_dfe formal_coef
 
@@ -65,6 +65,7 @@ clean:
 
 include dv/unit/ffe/ffe.mk
 include dv/unit/dfe/dfe.mk
+include dv/unit/adapt/adapt.mk
 include dv/tb/tb.mk
 include dv/formal/dfe/formal.mk
 include dv/formal/coef/formal.mk

@@ -7,8 +7,9 @@ module lq_ffe (
     rst_n,
     ing_valid_i2,
     ing_data_i2,
-    coef_coefs,
-    coef_gated,
+    coef_load,
+    coef_next_coefs,
+    coef_next_gated,
     coef_tag,
     coef_set,
     ffe_valid_f1,
@@ -42,17 +43,24 @@ module lq_ffe (
   endfunction
 
   // verilog_format: off
-  localparam integer GROUP      = group_lanes(LANES);
-  localparam integer GROUPS     = LANES / GROUP;
-  localparam integer DATA_W     = LANES * LQ_ADC_W;
-  localparam integer HIST_W     = LQ_HIST * LQ_ADC_W;
-  localparam integer SAMPLES    = LANES + LQ_HIST;
-  localparam integer EXT_W      = SAMPLES * LQ_ADC_W;
-  localparam integer OPERANDS_W = LQ_TAPS * LQ_ADC_W * LANES;
-  localparam integer GROUP_OP_W = LQ_TAPS * LQ_ADC_W * GROUP;
-  localparam integer SELECT_W   = LQ_TAPS * LQ_BOOTH_DIGITS;
-  localparam integer Z_W        = LANES * LQ_Z_W;
-  localparam integer GROUP_Z_W  = GROUP * LQ_Z_W;
+  localparam integer GROUP       = group_lanes(LANES);
+  localparam integer GROUPS      = LANES / GROUP;
+  localparam integer DATA_W      = LANES * LQ_ADC_W;
+  localparam integer HIST_W      = LQ_HIST * LQ_ADC_W;
+  localparam integer SAMPLES     = LANES + LQ_HIST;
+  localparam integer EXT_W       = SAMPLES * LQ_ADC_W;
+  localparam integer OPERANDS_W  = LQ_TAPS * LQ_ADC_W * LANES;
+  localparam integer GROUP_OP_W  = LQ_TAPS * LQ_ADC_W * GROUP;
+  localparam integer SELECT_W    = LQ_TAPS * LQ_BOOTH_DIGITS;
+  localparam integer SELECTS_W   = SELECT_W * LANES;
+  localparam integer GROUP_SEL_W = SELECT_W * GROUP;
+  localparam integer FIXES_W     = LQ_SUM_W * LANES;
+  localparam integer GROUP_FIX_W = LQ_SUM_W * GROUP;
+  localparam integer ENABLES_W   = LQ_TAPS * LANES;
+  localparam integer Z_W         = LANES * LQ_Z_W;
+  localparam integer GROUP_Z_W   = GROUP * LQ_Z_W;
+  localparam integer COPY_LANES  = 20;
+  localparam integer COPIES      = (LANES + COPY_LANES - 1) / COPY_LANES;
   // verilog_format: on
 
   // Bit b of sample k moves from [k*LQ_ADC_W + b] to [b*SAMPLES + k]
@@ -79,8 +87,9 @@ module lq_ffe (
   input wire ing_valid_i2;
   input wire [DATA_W-1:0] ing_data_i2;
 
-  input wire [LQ_COEFS_W-1:0] coef_coefs;
-  input wire [LQ_TAPS-1:0] coef_gated;
+  input wire coef_load;
+  input wire [LQ_COEFS_W-1:0] coef_next_coefs;
+  input wire [LQ_TAPS-1:0] coef_next_gated;
   input wire [LQ_TAG_W-1:0] coef_tag;
   input wire [LQ_SET_W-1:0] coef_set;
 
@@ -106,6 +115,88 @@ module lq_ffe (
   assign ffe_ext = {ing_data_i2, ffe_hist_f1};
 
   // ==========================================================================
+  // Recoded active set
+  // ==========================================================================
+  // The set that the next load applies is recoded, and its negate bits and
+  // sign correction compressed to two rows, ahead of the loading edge.
+  wire [SELECT_W-1:0] ffe_next_one;
+  wire [SELECT_W-1:0] ffe_next_two;
+  wire [SELECT_W-1:0] ffe_next_neg;
+  wire [LQ_SUM_W-1:0] ffe_next_fix_sum;
+  wire [LQ_SUM_W-1:0] ffe_next_fix_carry;
+
+  lq_ffe_booth_enc u_booth_enc (
+      .coef_next_coefs(coef_next_coefs),
+      .coef_next_gated(coef_next_gated),
+      .ffe_next_one   (ffe_next_one),
+      .ffe_next_two   (ffe_next_two),
+      .ffe_next_neg   (ffe_next_neg)
+  );
+
+  lq_ffe_correction u_correction (
+      .ffe_next_neg      (ffe_next_neg),
+      .ffe_next_fix_sum  (ffe_next_fix_sum),
+      .ffe_next_fix_carry(ffe_next_fix_carry)
+  );
+
+  // Each copy serves COPY_LANES lanes and loads on the same edge as the
+  // active set in the coefficient unit. The copies have no reset, because the
+  // cold start loads them on every edge during reset and in the cycle after.
+  // Field f of lane n is at [f*LANES + n].
+  wire [SELECTS_W-1:0] ffe_one_i2;
+  wire [SELECTS_W-1:0] ffe_two_i2;
+  wire [SELECTS_W-1:0] ffe_neg_i2;
+  wire [  FIXES_W-1:0] ffe_fix_sum_i2;
+  wire [  FIXES_W-1:0] ffe_fix_carry_i2;
+  wire [ENABLES_W-1:0] ffe_enable_i2;
+
+  genvar copy;
+  genvar select;
+  genvar weight;
+  genvar tap;
+
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      localparam integer FIRST = copy * COPY_LANES;
+      localparam integer COUNT = (LANES - FIRST < COPY_LANES) ? LANES - FIRST : COPY_LANES;
+
+      // Kept, because synthesis otherwise joins the equal copies
+      (* keep *)reg [SELECT_W-1:0] ffe_copy_one_i2;
+      (* keep *)reg [SELECT_W-1:0] ffe_copy_two_i2;
+      (* keep *)reg [SELECT_W-1:0] ffe_copy_neg_i2;
+      (* keep *)reg [LQ_SUM_W-1:0] ffe_copy_fix_sum_i2;
+      (* keep *)reg [LQ_SUM_W-1:0] ffe_copy_fix_carry_i2;
+      (* keep *)reg [ LQ_TAPS-1:0] ffe_copy_enable_i2;
+
+      always @(posedge clk) begin
+        if (coef_load) begin
+          ffe_copy_one_i2       <= ffe_next_one;
+          ffe_copy_two_i2       <= ffe_next_two;
+          ffe_copy_neg_i2       <= ffe_next_neg;
+          ffe_copy_fix_sum_i2   <= ffe_next_fix_sum;
+          ffe_copy_fix_carry_i2 <= ffe_next_fix_carry;
+          ffe_copy_enable_i2    <= ~coef_next_gated;
+        end
+      end
+
+      for (select = 0; select < SELECT_W; select = select + 1) begin : g_select
+        assign ffe_one_i2[select*LANES+FIRST+:COUNT] = {COUNT{ffe_copy_one_i2[select]}};
+        assign ffe_two_i2[select*LANES+FIRST+:COUNT] = {COUNT{ffe_copy_two_i2[select]}};
+        assign ffe_neg_i2[select*LANES+FIRST+:COUNT] = {COUNT{ffe_copy_neg_i2[select]}};
+      end
+
+      for (weight = 0; weight < LQ_SUM_W; weight = weight + 1) begin : g_fix
+        assign ffe_fix_sum_i2[weight*LANES+FIRST+:COUNT] = {COUNT{ffe_copy_fix_sum_i2[weight]}};
+        assign ffe_fix_carry_i2[weight*LANES+FIRST+:COUNT] = {COUNT{ffe_copy_fix_carry_i2[weight]}};
+      end
+
+      for (tap = 0; tap < LQ_TAPS; tap = tap + 1) begin : g_enable
+        assign ffe_enable_i2[tap*LANES+FIRST+:COUNT] = {COUNT{ffe_copy_enable_i2[tap]}};
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
   // Gated operands
   // ==========================================================================
   // The datapath is bit-sliced: bit b of tap i for all lanes is one vector at
@@ -114,7 +205,6 @@ module lq_ffe (
   wire [OPERANDS_W-1:0] ffe_operand_i2;
 
   genvar position;
-  genvar tap;
   genvar group;
 
   assign ffe_planes_i2 = bit_planes(ffe_ext);
@@ -123,36 +213,10 @@ module lq_ffe (
     for (tap = 0; tap < LQ_TAPS; tap = tap + 1) begin : g_operand
       for (position = 0; position < LQ_ADC_W; position = position + 1) begin : g_bit
         assign ffe_operand_i2[(tap*LQ_ADC_W+position)*LANES+:LANES] =
-            ffe_planes_i2[position*SAMPLES+LQ_HIST-tap+:LANES] & {LANES{~coef_gated[tap]}};
+            ffe_planes_i2[position*SAMPLES+LQ_HIST-tap+:LANES] & ffe_enable_i2[tap*LANES+:LANES];
       end
     end
   endgenerate
-
-  // ==========================================================================
-  // Shared Booth recoding
-  // ==========================================================================
-  wire [SELECT_W-1:0] ffe_booth_one_i2;
-  wire [SELECT_W-1:0] ffe_booth_two_i2;
-  wire [SELECT_W-1:0] ffe_booth_neg_i2;
-
-  lq_ffe_booth_enc u_booth_enc (
-      .coef_coefs      (coef_coefs),
-      .coef_gated      (coef_gated),
-      .ffe_booth_one_i2(ffe_booth_one_i2),
-      .ffe_booth_two_i2(ffe_booth_two_i2),
-      .ffe_booth_neg_i2(ffe_booth_neg_i2)
-  );
-
-  // Negate bits and the sign-correction constant depend on the coefficients
-  // only, so they are compressed once to two rows for all lanes.
-  wire [LQ_SUM_W-1:0] ffe_fix_sum_i2;
-  wire [LQ_SUM_W-1:0] ffe_fix_carry_i2;
-
-  lq_ffe_correction u_correction (
-      .ffe_booth_neg_i2(ffe_booth_neg_i2),
-      .ffe_fix_sum_i2  (ffe_fix_sum_i2),
-      .ffe_fix_carry_i2(ffe_fix_carry_i2)
-  );
 
   // ==========================================================================
   // Lane groups
@@ -161,7 +225,12 @@ module lq_ffe (
 
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      wire [GROUP_OP_W-1:0] ffe_operand;
+      wire [ GROUP_OP_W-1:0] ffe_operand;
+      wire [GROUP_SEL_W-1:0] ffe_one;
+      wire [GROUP_SEL_W-1:0] ffe_two;
+      wire [GROUP_SEL_W-1:0] ffe_neg;
+      wire [GROUP_FIX_W-1:0] ffe_fix_sum;
+      wire [GROUP_FIX_W-1:0] ffe_fix_carry;
 
       for (tap = 0; tap < LQ_TAPS; tap = tap + 1) begin : g_tap
         for (position = 0; position < LQ_ADC_W; position = position + 1) begin : g_bit
@@ -170,15 +239,27 @@ module lq_ffe (
         end
       end
 
+      for (select = 0; select < SELECT_W; select = select + 1) begin : g_select
+        assign ffe_one[select*GROUP+:GROUP] = ffe_one_i2[select*LANES+group*GROUP+:GROUP];
+        assign ffe_two[select*GROUP+:GROUP] = ffe_two_i2[select*LANES+group*GROUP+:GROUP];
+        assign ffe_neg[select*GROUP+:GROUP] = ffe_neg_i2[select*LANES+group*GROUP+:GROUP];
+      end
+
+      for (weight = 0; weight < LQ_SUM_W; weight = weight + 1) begin : g_fix
+        assign ffe_fix_sum[weight*GROUP+:GROUP] = ffe_fix_sum_i2[weight*LANES+group*GROUP+:GROUP];
+        assign ffe_fix_carry[weight*GROUP+:GROUP] =
+            ffe_fix_carry_i2[weight*LANES+group*GROUP+:GROUP];
+      end
+
       lq_ffe_group #(
           .GROUP(GROUP)
       ) u_group (
           .ffe_operand_i2  (ffe_operand),
-          .ffe_booth_one_i2(ffe_booth_one_i2),
-          .ffe_booth_two_i2(ffe_booth_two_i2),
-          .ffe_booth_neg_i2(ffe_booth_neg_i2),
-          .ffe_fix_sum_i2  (ffe_fix_sum_i2),
-          .ffe_fix_carry_i2(ffe_fix_carry_i2),
+          .ffe_booth_one_i2(ffe_one),
+          .ffe_booth_two_i2(ffe_two),
+          .ffe_booth_neg_i2(ffe_neg),
+          .ffe_fix_sum_i2  (ffe_fix_sum),
+          .ffe_fix_carry_i2(ffe_fix_carry),
           .ffe_z_i2        (ffe_z_i2[group*GROUP_Z_W+:GROUP_Z_W])
       );
     end

@@ -3,11 +3,11 @@
 // ============================================================================
 
 module lq_ffe_booth_enc (
-    coef_coefs,
-    coef_gated,
-    ffe_booth_one_i2,
-    ffe_booth_two_i2,
-    ffe_booth_neg_i2
+    coef_next_coefs,
+    coef_next_gated,
+    ffe_next_one,
+    ffe_next_two,
+    ffe_next_neg
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -23,12 +23,12 @@ module lq_ffe_booth_enc (
   // ==========================================================================
   // Ports
   // ==========================================================================
-  input wire [LQ_COEFS_W-1:0] coef_coefs;
-  input wire [LQ_TAPS-1:0] coef_gated;
+  input wire [LQ_COEFS_W-1:0] coef_next_coefs;
+  input wire [LQ_TAPS-1:0] coef_next_gated;
 
-  output wire [SELECT_W-1:0] ffe_booth_one_i2;
-  output wire [SELECT_W-1:0] ffe_booth_two_i2;
-  output wire [SELECT_W-1:0] ffe_booth_neg_i2;
+  output wire [SELECT_W-1:0] ffe_next_one;
+  output wire [SELECT_W-1:0] ffe_next_two;
+  output wire [SELECT_W-1:0] ffe_next_neg;
 
   // ==========================================================================
   // Digit selects
@@ -40,18 +40,18 @@ module lq_ffe_booth_enc (
 
   generate
     for (tap = 0; tap < LQ_TAPS; tap = tap + 1) begin : g_tap
-      wire [ LQ_COEF_W-1:0] ffe_coef = coef_coefs[tap*LQ_COEF_W+:LQ_COEF_W];
+      wire [ LQ_COEF_W-1:0] ffe_coef = coef_next_coefs[tap*LQ_COEF_W+:LQ_COEF_W];
       wire [EXTENDED_W-1:0] ffe_extended = {{SIGN_EXT{ffe_coef[LQ_COEF_W-1]}}, ffe_coef, 1'b0};
-      wire                  ffe_enable = ~coef_gated[tap];
+      wire                  ffe_enable = ~coef_next_gated[tap];
 
       for (digit = 0; digit < LQ_BOOTH_DIGITS; digit = digit + 1) begin : g_digit
         wire [2:0] ffe_triplet = ffe_extended[2*digit+:3];
 
-        assign ffe_booth_one_i2[digit*LQ_TAPS+tap] = ffe_enable & (ffe_triplet[1] ^ ffe_triplet[0]);
-        assign ffe_booth_two_i2[digit*LQ_TAPS+tap] = ffe_enable &
+        assign ffe_next_one[digit*LQ_TAPS+tap] = ffe_enable & (ffe_triplet[1] ^ ffe_triplet[0]);
+        assign ffe_next_two[digit*LQ_TAPS+tap] = ffe_enable &
             ((ffe_triplet[2] & ~ffe_triplet[1] & ~ffe_triplet[0]) |
              (~ffe_triplet[2] & ffe_triplet[1] & ffe_triplet[0]));
-        assign ffe_booth_neg_i2[digit*LQ_TAPS+tap] = ffe_enable & ffe_triplet[2] &
+        assign ffe_next_neg[digit*LQ_TAPS+tap] = ffe_enable & ffe_triplet[2] &
             ~(ffe_triplet[1] & ffe_triplet[0]);
       end
     end

@@ -20,17 +20,19 @@ module lq_ffe_booth_pp (
   localparam integer ROW_W     = LQ_ADC_W + 1;
   localparam integer OPERAND_W = LQ_TAPS * LQ_ADC_W * GROUP;
   localparam integer ROWS_W    = ROW_W * LQ_TAPS * GROUP;
+  localparam integer SELECTS_W = LQ_TAPS * GROUP;
   localparam integer SIGN      = LQ_ADC_W - 1;
   // verilog_format: on
 
   // ==========================================================================
   // Ports
   // ==========================================================================
-  // Operand bit b of tap i for all lanes at [(i*LQ_ADC_W + b)*GROUP +: GROUP]
+  // Operand bit b of tap i for all lanes at [(i*LQ_ADC_W + b)*GROUP +: GROUP],
+  // and the selects of tap i for all lanes at [i*GROUP +: GROUP]
   input wire [OPERAND_W-1:0] ffe_operand_i2;
-  input wire [LQ_TAPS-1:0] ffe_booth_one_i2;
-  input wire [LQ_TAPS-1:0] ffe_booth_two_i2;
-  input wire [LQ_TAPS-1:0] ffe_booth_neg_i2;
+  input wire [SELECTS_W-1:0] ffe_booth_one_i2;
+  input wire [SELECTS_W-1:0] ffe_booth_two_i2;
+  input wire [SELECTS_W-1:0] ffe_booth_neg_i2;
 
   // Row bit b of tap i for all lanes at [(b*LQ_TAPS + i)*GROUP +: GROUP]
   output wire [ROWS_W-1:0] ffe_rows_i2;
@@ -46,9 +48,9 @@ module lq_ffe_booth_pp (
 
   generate
     for (tap = 0; tap < LQ_TAPS; tap = tap + 1) begin : g_tap
-      wire [GROUP-1:0] ffe_one = {GROUP{ffe_booth_one_i2[tap]}};
-      wire [GROUP-1:0] ffe_two = {GROUP{ffe_booth_two_i2[tap]}};
-      wire [GROUP-1:0] ffe_neg = {GROUP{ffe_booth_neg_i2[tap]}};
+      wire [GROUP-1:0] ffe_one = ffe_booth_one_i2[tap*GROUP+:GROUP];
+      wire [GROUP-1:0] ffe_two = ffe_booth_two_i2[tap*GROUP+:GROUP];
+      wire [GROUP-1:0] ffe_neg = ffe_booth_neg_i2[tap*GROUP+:GROUP];
 
       for (position = 0; position < ROW_W; position = position + 1) begin : g_bit
         localparam integer SINGLE = (position > SIGN) ? SIGN : position;

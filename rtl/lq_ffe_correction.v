@@ -3,9 +3,9 @@
 // ============================================================================
 
 module lq_ffe_correction (
-    ffe_booth_neg_i2,
-    ffe_fix_sum_i2,
-    ffe_fix_carry_i2
+    ffe_next_neg,
+    ffe_next_fix_sum,
+    ffe_next_fix_carry
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -77,29 +77,27 @@ module lq_ffe_correction (
   // ==========================================================================
   // Ports
   // ==========================================================================
-  input wire [SELECT_W-1:0] ffe_booth_neg_i2;
+  input wire [SELECT_W-1:0] ffe_next_neg;
 
-  output wire [COLS-1:0] ffe_fix_sum_i2;
-  output wire [COLS-1:0] ffe_fix_carry_i2;
+  output wire [COLS-1:0] ffe_next_fix_sum;
+  output wire [COLS-1:0] ffe_next_fix_carry;
 
   // ==========================================================================
   // Negate bits and constant into columns
   // ==========================================================================
-  wire [ENTRIES-1:0] ffe_fix_matrix_i2;
+  wire [ENTRIES-1:0] ffe_fix_matrix;
 
   genvar digit;
   genvar weight;
 
   generate
     for (digit = 0; digit < LQ_BOOTH_DIGITS; digit = digit + 1) begin : g_digit
-      assign ffe_fix_matrix_i2[fix_offset(
-          2*digit
-      )+:LQ_TAPS] = ffe_booth_neg_i2[digit*LQ_TAPS+:LQ_TAPS];
+      assign ffe_fix_matrix[fix_offset(2*digit)+:LQ_TAPS] = ffe_next_neg[digit*LQ_TAPS+:LQ_TAPS];
     end
 
     for (weight = 0; weight < COLS; weight = weight + 1) begin : g_constant
       if (CORRECTION[weight]) begin : g_one
-        assign ffe_fix_matrix_i2[fix_offset(weight+1)-1] = 1'b1;
+        assign ffe_fix_matrix[fix_offset(weight+1)-1] = 1'b1;
       end
     end
   endgenerate
@@ -112,9 +110,9 @@ module lq_ffe_correction (
       .WIDTH  (1),
       .HEIGHTS(HEIGHTS)
   ) u_tree (
-      .ffe_bits_i2 (ffe_fix_matrix_i2),
-      .ffe_sum_i2  (ffe_fix_sum_i2),
-      .ffe_carry_i2(ffe_fix_carry_i2)
+      .ffe_bits_i2 (ffe_fix_matrix),
+      .ffe_sum_i2  (ffe_next_fix_sum),
+      .ffe_carry_i2(ffe_next_fix_carry)
   );
 
 endmodule

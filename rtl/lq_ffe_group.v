@@ -23,7 +23,10 @@ module lq_ffe_group (
   localparam integer ROWS_W     = ROW_W * LQ_TAPS * GROUP;
   localparam integer OPERAND_W  = LQ_TAPS * LQ_ADC_W * GROUP;
   localparam integer SELECT_W   = LQ_TAPS * LQ_BOOTH_DIGITS;
+  localparam integer SELECTS_W  = SELECT_W * GROUP;
+  localparam integer DIGIT_W    = LQ_TAPS * GROUP;
   localparam integer COLS       = LQ_SUM_W;
+  localparam integer FIX_W      = COLS * GROUP;
   localparam integer HEIGHT_W   = 32;
   localparam integer QUOTIENT_W = LQ_SUM_W - LQ_Z_SHIFT;
   localparam integer GUARD_W    = QUOTIENT_W - LQ_Z_W + 1;
@@ -105,13 +108,14 @@ module lq_ffe_group (
   // Ports
   // ==========================================================================
   // Operand bit b of tap i for all lanes at [(i*LQ_ADC_W + b)*GROUP +: GROUP].
-  // Booth selects are digit-major, digit d of tap i at [d*LQ_TAPS + i].
+  // Booth selects are digit-major, digit d of tap i for all lanes at
+  // [(d*LQ_TAPS + i)*GROUP +: GROUP], and correction bit c at [c*GROUP +: GROUP].
   input wire [OPERAND_W-1:0] ffe_operand_i2;
-  input wire [SELECT_W-1:0] ffe_booth_one_i2;
-  input wire [SELECT_W-1:0] ffe_booth_two_i2;
-  input wire [SELECT_W-1:0] ffe_booth_neg_i2;
-  input wire [COLS-1:0] ffe_fix_sum_i2;
-  input wire [COLS-1:0] ffe_fix_carry_i2;
+  input wire [SELECTS_W-1:0] ffe_booth_one_i2;
+  input wire [SELECTS_W-1:0] ffe_booth_two_i2;
+  input wire [SELECTS_W-1:0] ffe_booth_neg_i2;
+  input wire [FIX_W-1:0] ffe_fix_sum_i2;
+  input wire [FIX_W-1:0] ffe_fix_carry_i2;
 
   output wire [Z_W-1:0] ffe_z_i2;
 
@@ -135,9 +139,9 @@ module lq_ffe_group (
           .GROUP(GROUP)
       ) u_booth_pp (
           .ffe_operand_i2  (ffe_operand_i2),
-          .ffe_booth_one_i2(ffe_booth_one_i2[digit*LQ_TAPS+:LQ_TAPS]),
-          .ffe_booth_two_i2(ffe_booth_two_i2[digit*LQ_TAPS+:LQ_TAPS]),
-          .ffe_booth_neg_i2(ffe_booth_neg_i2[digit*LQ_TAPS+:LQ_TAPS]),
+          .ffe_booth_one_i2(ffe_booth_one_i2[digit*DIGIT_W+:DIGIT_W]),
+          .ffe_booth_two_i2(ffe_booth_two_i2[digit*DIGIT_W+:DIGIT_W]),
+          .ffe_booth_neg_i2(ffe_booth_neg_i2[digit*DIGIT_W+:DIGIT_W]),
           .ffe_rows_i2     (ffe_rows_i2)
       );
 
@@ -154,7 +158,7 @@ module lq_ffe_group (
       localparam integer ENTRY = matrix_offset(weight + 1) - 2;
 
       assign ffe_matrix_i2[ENTRY*GROUP+:2*GROUP] = {
-        {GROUP{ffe_fix_carry_i2[weight]}}, {GROUP{ffe_fix_sum_i2[weight]}}
+        ffe_fix_carry_i2[weight*GROUP+:GROUP], ffe_fix_sum_i2[weight*GROUP+:GROUP]
       };
     end
   endgenerate

@@ -17,7 +17,7 @@ module tb_ffe;
   localparam int TAP_OPS_W  = LQ_ADC_W * LANES;
   localparam int WORDS      = 240;
   localparam int SEED_COUNT = 4;
-  localparam int SCENARIOS  = 7;
+  localparam int SCENARIOS  = 8;
   localparam int ROW_W      = LQ_ADC_W + 1;
   // verilog_format: on
 
@@ -36,6 +36,7 @@ module tb_ffe;
   localparam int S_GAPS = 4;
   localparam int S_RESET = 5;
   localparam int S_MIXED = 6;
+  localparam int S_BURST = 7;
 
   // ==========================================================================
   // Design under test
@@ -44,8 +45,9 @@ module tb_ffe;
   logic                  rst_n = 1'b0;
   logic                  ing_valid_i2 = 1'b0;
   logic [    DATA_W-1:0] ing_data_i2 = '0;
-  logic [LQ_COEFS_W-1:0] coef_coefs = '0;
-  logic [   LQ_TAPS-1:0] coef_gated = '0;
+  wire                   coef_load;
+  wire  [LQ_COEFS_W-1:0] coef_next_coefs;
+  wire  [   LQ_TAPS-1:0] coef_next_gated;
   logic [  LQ_TAG_W-1:0] coef_tag = '0;
   logic [  LQ_SET_W-1:0] coef_set = '0;
 
@@ -58,22 +60,58 @@ module tb_ffe;
   lq_ffe #(
       .LANES(LANES)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ing_valid_i2(ing_valid_i2),
-      .ing_data_i2 (ing_data_i2),
-      .coef_coefs  (coef_coefs),
-      .coef_gated  (coef_gated),
-      .coef_tag    (coef_tag),
-      .coef_set    (coef_set),
-      .ffe_valid_f1(ffe_valid_f1),
-      .ffe_z_f1    (ffe_z_f1),
-      .ffe_tag_f1  (ffe_tag_f1),
-      .ffe_set_f1  (ffe_set_f1),
-      .ffe_ext     (ffe_ext)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ing_valid_i2   (ing_valid_i2),
+      .ing_data_i2    (ing_data_i2),
+      .coef_load      (coef_load),
+      .coef_next_coefs(coef_next_coefs),
+      .coef_next_gated(coef_next_gated),
+      .coef_tag       (coef_tag),
+      .coef_set       (coef_set),
+      .ffe_valid_f1   (ffe_valid_f1),
+      .ffe_z_f1       (ffe_z_f1),
+      .ffe_tag_f1     (ffe_tag_f1),
+      .ffe_set_f1     (ffe_set_f1),
+      .ffe_ext        (ffe_ext)
   );
 
   always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Set loading
+  // ==========================================================================
+  // Sets reach the FFE as the coefficient unit hands them over: the cold set
+  // on every edge of a reset and on the first edge after it, then a pending
+  // set on the edge that applies it. The active set, tag and set bundle all
+  // change on the loading edge.
+  logic                  cold = 1'b1;
+  logic                  apply = 1'b0;
+  logic [LQ_COEFS_W-1:0] cold_coefs = '0;
+  logic [  LQ_SET_W-1:0] cold_set = '0;
+  logic [LQ_COEFS_W-1:0] pending_coefs = '0;
+  logic [   LQ_TAPS-1:0] pending_gated = '0;
+  logic [  LQ_SET_W-1:0] pending_set = '0;
+  logic [LQ_COEFS_W-1:0] active_coefs = '0;
+  logic [   LQ_TAPS-1:0] active_gated = '0;
+
+  assign coef_load       = cold || apply;
+  assign coef_next_coefs = cold ? cold_coefs : pending_coefs;
+  assign coef_next_gated = cold ? '0 : pending_gated;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cold <= 1'b1;
+    else cold <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (coef_load) begin
+      active_coefs <= coef_next_coefs;
+      active_gated <= coef_next_gated;
+      coef_tag     <= cold ? '0 : coef_tag + 1'b1;
+      coef_set     <= cold ? cold_set : pending_set;
+    end
+  end
 
   // Row bits of the first lane group, for the toggle check on gated taps
   wire [ROW_W*LQ_TAPS*dut.GROUP-1:0] probe_rows[LQ_BOOTH_DIGITS];
@@ -141,8 +179,8 @@ module tb_ffe;
       int sum = 0;
       int quotient;
       for (int tap = 0; tap < LQ_TAPS; tap++) begin
-        if (!coef_gated[tap])
-          sum += coef_of(coef_coefs, tap) * ext_of(ing_data_i2, lane + LQ_HIST - tap);
+        if (!active_gated[tap])
+          sum += coef_of(active_coefs, tap) * ext_of(ing_data_i2, lane + LQ_HIST - tap);
       end
       if (sum > sum_max) sum_max = sum;
       if (sum < sum_min) sum_min = sum;
@@ -180,7 +218,7 @@ module tb_ffe;
     end
 
     for (int tap = 0; tap < LQ_TAPS; tap++) begin
-      if (coef_gated[tap]) begin
+      if (active_gated[tap]) begin
         gated_cycles++;
         checks++;
         if (dut.ffe_operand_i2[tap*TAP_OPS_W+:TAP_OPS_W] != '0)
@@ -230,9 +268,11 @@ module tb_ffe;
 
   task automatic drive_word(int scenario, int word);
     int pattern;
+    int commit_percent = (scenario == S_MIXED) ? 50 : 10;
 
-    // Samples
-    pattern = (scenario == S_EXTREME) ? ((word < 16) ? (word >> 1) & 3 : 4) : 5;
+    // Samples. The extreme patterns start at word 2, the first word that the
+    // cold set no longer holds.
+    pattern = (scenario == S_EXTREME) ? ((word >= 2 && word < 18) ? ((word - 2) >> 1) & 3 : 4) : 5;
     for (int lane = 0; lane < LANES; lane++) begin
       case (pattern)
         0, 1: ing_data_i2[lane*LQ_ADC_W+:LQ_ADC_W] = LQ_ADC_W'(LQ_ADC_MIN);
@@ -243,56 +283,91 @@ module tb_ffe;
       endcase
     end
 
-    // Coefficients, redrawn on some words only, as commits are
-    if (word == 0 || chance(scenario == S_MIXED ? 50 : 10) || scenario == S_EXTREME) begin
-      int main_tap = rand_range(LQ_MAIN_MIN, LQ_MAIN_MAX);
-      for (int tap = 0; tap < LQ_TAPS; tap++) begin
-        logic [LQ_COEF_W-1:0] value;
-        case (scenario)
-          S_UNITY:
-          value = (tap == main_tap) ? LQ_COEF_W'(LQ_COEF_UNITY) : LQ_COEF_W'(rand_range(-16, 16));
-          S_EXTREME:
-          case ((word >> 1) & 7)
-            0, 3:    value = LQ_COEF_W'(-256);
-            1, 2:    value = LQ_COEF_W'(255);
-            default: value = extreme_coef();
-          endcase
-          default: value = LQ_COEF_W'(rand_range(-256, 255));
-        endcase
-        coef_coefs[tap*LQ_COEF_W+:LQ_COEF_W] = value;
-      end
-
-      coef_gated = '0;
-      if (scenario == S_GATING || scenario == S_MIXED) begin
-        for (int tap = 0; tap < LQ_TAPS; tap++) coef_gated[tap] = chance(30);
-        // The active set carries zero for a gated tap, but the FFE must not rely on it
-        for (int tap = 0; tap < LQ_TAPS; tap++)
-        if (coef_gated[tap] && chance(50)) coef_coefs[tap*LQ_COEF_W+:LQ_COEF_W] = '0;
-      end
-
-      coef_tag = coef_tag + 1'b1;
-      for (int index = 0; index < LQ_SET_W; index++) coef_set[index] = rand64() % 2 == 1;
-      coef_set[LQ_SET_TAG_LSB+:LQ_TAG_W] = coef_tag;
+    // Sets, drawn on some words only as commits are. A set drawn now is
+    // applied on the edge that ends this word, so it holds from the next word.
+    apply = 1'b0;
+    if (cold) begin
+      if (chance(25)) draw_cold();
+    end else if (word == 1 || scenario == S_EXTREME || scenario == S_BURST) begin
+      draw_set(scenario, word);
+    end else if (chance(commit_percent)) begin
+      draw_set(scenario, word);
     end
+  endtask
+
+  // Pending set, applied on the next edge
+  task automatic draw_set(int scenario, int word);
+    int main_tap = rand_range(LQ_MAIN_MIN, LQ_MAIN_MAX);
+    int target = word + 1;
+
+    for (int tap = 0; tap < LQ_TAPS; tap++) begin
+      logic [LQ_COEF_W-1:0] value;
+      case (scenario)
+        S_UNITY:
+        value = (tap == main_tap) ? LQ_COEF_W'(LQ_COEF_UNITY) : LQ_COEF_W'(rand_range(-16, 16));
+        S_EXTREME:
+        case (((target - 2) >> 1) & 7)
+          0, 3:    value = LQ_COEF_W'(-256);
+          1, 2:    value = LQ_COEF_W'(255);
+          default: value = extreme_coef();
+        endcase
+        default: value = LQ_COEF_W'(rand_range(-256, 255));
+      endcase
+      pending_coefs[tap*LQ_COEF_W+:LQ_COEF_W] = value;
+    end
+
+    pending_gated = '0;
+    if (scenario == S_GATING || scenario == S_MIXED || scenario == S_BURST) begin
+      for (int tap = 0; tap < LQ_TAPS; tap++) pending_gated[tap] = chance(30);
+      // The active set carries zero for a gated tap, but the FFE must not rely on it
+      for (int tap = 0; tap < LQ_TAPS; tap++)
+      if (pending_gated[tap] && chance(50)) pending_coefs[tap*LQ_COEF_W+:LQ_COEF_W] = '0;
+    end
+
+    for (int index = 0; index < LQ_SET_W; index++) pending_set[index] = rand64() % 2 == 1;
+    pending_set[LQ_SET_TAG_LSB+:LQ_TAG_W] = coef_tag + 1'b1;
+    apply                                 = 1'b1;
+  endtask
+
+  // Cold set with the main tap at unity, for the next reset
+  task automatic draw_cold();
+    int main_tap = rand_range(LQ_MAIN_MIN, LQ_MAIN_MAX);
+    cold_coefs                                = '0;
+    cold_coefs[main_tap*LQ_COEF_W+:LQ_COEF_W] = LQ_COEF_W'(LQ_COEF_UNITY);
+    for (int index = 0; index < LQ_SET_W; index++) cold_set[index] = rand64() % 2 == 1;
+    cold_set[LQ_SET_TAG_LSB+:LQ_TAG_W] = '0;
   endtask
 
   task automatic run_test(int seed_index, int scenario);
     int valid_percent;
     int reset_percent;
     int errors_before = errors;
+    int since_release = 0;
+    int after_reset = 0;
+    int after_commit = 0;
+    int back_to_back = 0;
+    bit applied = 1'b0;
+    bit applied_before = 1'b0;
 
-    rng_state = SEEDS[seed_index] ^ (64'(scenario) << 40);
-    sat_high = 0;
-    sat_low = 0;
-    sum_max = 0;
-    sum_min = 0;
+    rng_state    = SEEDS[seed_index] ^ (64'(scenario) << 40);
+    sat_high     = 0;
+    sat_low      = 0;
+    sum_max      = 0;
+    sum_min      = 0;
     gated_cycles = 0;
 
-    valid_percent = (scenario == S_GAPS) ? 40 : (scenario == S_RESET || scenario == S_MIXED) ? 75 : 100;
-    reset_percent = (scenario == S_RESET || scenario == S_MIXED) ? 3 : 0;
+    case (scenario)
+      S_GAPS:           valid_percent = 40;
+      S_RESET, S_MIXED: valid_percent = 75;
+      S_BURST:          valid_percent = 90;
+      default:          valid_percent = 100;
+    endcase
+    reset_percent = (scenario == S_RESET || scenario == S_MIXED || scenario == S_BURST) ? 3 : 0;
 
     // Reset between tests
     @(negedge clk);
+    apply = 1'b0;
+    draw_cold();
     rst_n = 1'b0;
     model_reset();
     @(negedge clk);
@@ -300,9 +375,11 @@ module tb_ffe;
     rst_n = 1'b1;
 
     for (int word = 0; word < WORDS; word++) begin
-      int next_z    [LANES];
-      bit valid;
-      bit reset_now;
+      int                  next_z    [LANES];
+      bit                  valid;
+      bit                  reset_now;
+      logic [LQ_TAG_W-1:0] word_tag;
+      logic [LQ_SET_W-1:0] word_set;
 
       valid     = chance(valid_percent);
       reset_now = chance(reset_percent);
@@ -312,16 +389,32 @@ module tb_ffe;
       #1;
       check_inputs_side();
       if (valid) model_word(next_z);
+      word_tag = coef_tag;
+      word_set = coef_set;
+
+      // Words whose set came with a reset or a commit on the edges just before
+      if (valid && since_release < 3) after_reset++;
+      if (valid && applied) after_commit++;
+      if (valid && applied && applied_before) back_to_back++;
+      since_release++;
+      applied_before = applied;
+      applied        = apply;
 
       if (reset_now) begin
-        // Asynchronous reset in the low phase, held for one to three edges
+        // Asynchronous reset in the low phase, held for one to three edges,
+        // with a new cold set
         #2;
+        apply = 1'b0;
+        draw_cold();
         rst_n = 1'b0;
         model_reset();
         #1;
         check_outputs();
         repeat (rand_range(1, 3)) @(negedge clk);
-        rst_n = 1'b1;
+        rst_n          = 1'b1;
+        since_release  = 0;
+        applied        = 1'b0;
+        applied_before = 1'b0;
         continue;
       end
 
@@ -331,8 +424,8 @@ module tb_ffe;
         for (int index = 0; index < LQ_HIST; index++)
         model_hist[index] = sample_of(ing_data_i2, LANES - LQ_HIST + index);
         model_z     = next_z;
-        model_tag   = coef_tag;
-        model_set   = coef_set;
+        model_tag   = word_tag;
+        model_set   = word_set;
         model_known = 1'b1;
       end
 
@@ -352,8 +445,12 @@ module tb_ffe;
              sat_low
              ));
     end
-    if ((scenario == S_GATING || scenario == S_MIXED) && gated_cycles == 0)
+    if ((scenario == S_GATING || scenario == S_MIXED || scenario == S_BURST) && gated_cycles == 0)
       fail("no gated tap seen");
+    if (reset_percent != 0 && after_reset == 0)
+      fail("no valid word in the first cycles after a reset");
+    if (after_commit == 0) fail("no valid word right after a commit");
+    if (scenario == S_BURST && back_to_back == 0) fail("no commits on consecutive words");
 
     $display("%s seed %0d scenario %0d: %0d errors", (errors == errors_before) ? "PASS" : "FAIL",
              seed_index, scenario, errors - errors_before);
@@ -394,12 +491,20 @@ endmodule
 bind lq_ffe lq_ffe_sva #(
     .LANES(LANES)
 ) u_ffe_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ing_valid_i2  (ing_valid_i2),
-    .coef_gated    (coef_gated),
-    .ffe_operand_i2(ffe_operand_i2),
-    .ffe_hist_f1   (ffe_hist_f1),
-    .ffe_valid_f1  (ffe_valid_f1),
-    .ffe_z_f1      (ffe_z_f1)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ing_valid_i2    (ing_valid_i2),
+    .coef_load       (coef_load),
+    .coef_next_coefs (coef_next_coefs),
+    .coef_next_gated (coef_next_gated),
+    .ffe_one_i2      (ffe_one_i2),
+    .ffe_two_i2      (ffe_two_i2),
+    .ffe_neg_i2      (ffe_neg_i2),
+    .ffe_fix_sum_i2  (ffe_fix_sum_i2),
+    .ffe_fix_carry_i2(ffe_fix_carry_i2),
+    .ffe_enable_i2   (ffe_enable_i2),
+    .ffe_operand_i2  (ffe_operand_i2),
+    .ffe_hist_f1     (ffe_hist_f1),
+    .ffe_valid_f1    (ffe_valid_f1),
+    .ffe_z_f1        (ffe_z_f1)
 );
