@@ -18,5 +18,21 @@ rtl/lq_out.v
 rtl/lq_slicer.v
 rtl/lq_reset_sync.v
 rtl/lq_regs.v
+rtl/lq_regs_adapt.v
+rtl/lq_regs_mon.v
+rtl/lq_monitor.v
+rtl/lq_monitor_errpow.v
+rtl/lq_monitor_hist.v
+rtl/lq_monitor_prbs.v
+rtl/lq_adapt.v
+rtl/lq_adapt_ring.v
+rtl/lq_adapt_error.v
+rtl/lq_adapt_grad.v
+rtl/lq_adapt_sum.v
+rtl/lq_adapt_acc.v
+rtl/lq_adapt_round.v
+rtl/lq_adapt_commit.v
+rtl/lq_timing.v
+rtl/lq_seq.v
 rtl/lq_core.v
 rtl/lq_eq_dfe.v

@@ -19,7 +19,9 @@ bind lq_regs lq_apb_sva #(
     .reg_cal_start (reg_cal_start),
     .reg_shadow_wr (reg_shadow_wr),
     .reg_commit    (reg_commit),
-    .reg_gate_clear(reg_gate_clear)
+    .reg_gate_clear(reg_gate_clear),
+    .reg_prbs_clear(reg_prbs_clear),
+    .reg_seq_start (reg_seq_start)
 );
 
 bind lq_core lq_stream_sva #(
@@ -31,6 +33,21 @@ bind lq_core lq_stream_sva #(
     .adc_valid(adc_valid),
     .dec_valid(dec_valid),
     .dec_data (dec_data)
+);
+
+bind lq_core lq_core_sva #(
+    .PHASE_W(LQ_PHASE_W)
+) u_core_sva (
+    .clk          (clk),
+    .dp_rst_n     (core_dp_rst_n),
+    .ctl_run_a    (ctl_run_a),
+    .ctl_halt_a   (ctl_halt_a),
+    .ctl_halt_t   (ctl_halt_t),
+    .adp_commit   (adp_commit),
+    .reg_shadow_wr(reg_shadow_wr),
+    .reg_commit   (reg_commit),
+    .reg_phase_wr (reg_phase_wr),
+    .phase_code   (phase_code)
 );
 
 // Ingress
@@ -143,14 +160,22 @@ bind lq_dfe lq_dfe_sva #(
 bind lq_ffe lq_ffe_sva #(
     .LANES(LANES)
 ) u_ffe_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ing_valid_i2  (ing_valid_i2),
-    .coef_gated    (coef_gated),
-    .ffe_operand_i2(ffe_operand_i2),
-    .ffe_hist_f1   (ffe_hist_f1),
-    .ffe_valid_f1  (ffe_valid_f1),
-    .ffe_z_f1      (ffe_z_f1)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ing_valid_i2    (ing_valid_i2),
+    .coef_load       (coef_load),
+    .coef_next_coefs (coef_next_coefs),
+    .coef_next_gated (coef_next_gated),
+    .ffe_one_i2      (ffe_one_i2),
+    .ffe_two_i2      (ffe_two_i2),
+    .ffe_neg_i2      (ffe_neg_i2),
+    .ffe_fix_sum_i2  (ffe_fix_sum_i2),
+    .ffe_fix_carry_i2(ffe_fix_carry_i2),
+    .ffe_enable_i2   (ffe_enable_i2),
+    .ffe_operand_i2  (ffe_operand_i2),
+    .ffe_hist_f1     (ffe_hist_f1),
+    .ffe_valid_f1    (ffe_valid_f1),
+    .ffe_z_f1        (ffe_z_f1)
 );
 
 bind lq_slicer lq_slicer_sva #(
@@ -161,4 +186,119 @@ bind lq_slicer lq_slicer_sva #(
     .slc_valid_s1(slc_valid_s1),
     .slc_dec_s1  (slc_dec_s1),
     .slc_prev_s1 (slc_prev_s1)
+);
+
+// Monitor
+bind lq_monitor lq_monitor_sva #(
+    .LANES(LANES)
+) u_monitor_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_mon_en      (cfg_mon_en),
+    .cfg_mon_window  (cfg_mon_window),
+    .cfg_prbs_en     (cfg_prbs_en),
+    .reg_prbs_clear  (reg_prbs_clear),
+    .reg_prbs_lo_read(reg_prbs_lo_read),
+    .ing_valid_i2    (ing_valid_i2),
+    .dec_valid_e     (dec_valid_e),
+    .out_valid       (out_valid),
+    .out_data        (out_data),
+    .mon_lane_f1     (mon_lane_f1),
+    .mon_lane_e      (mon_lane_e),
+    .mon_index       (mon_index),
+    .mon_take_e      (mon_take_e),
+    .mon_last_e      (mon_last_e),
+    .mon_errpow      (mon_errpow),
+    .mon_errcnt      (mon_errcnt),
+    .mon_count       (mon_count),
+    .mon_hist        (mon_hist),
+    .prbs_lock       (prbs_lock),
+    .prbs_count      (prbs_count),
+    .prbs_hi_copy    (prbs_hi_copy),
+    .prbs_err_event  (prbs_err_event)
+);
+
+// Adaptation
+bind lq_adapt lq_adapt_sva #(
+    .LANES(LANES),
+    .DFE  (DFE)
+) u_adapt_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctl_halt_a      (ctl_halt_a),
+    .ctl_halt_t      (ctl_halt_t),
+    .ctl_track       (ctl_track),
+    .cfg_commit_intvl(cfg_commit_intvl),
+    .coef_main_pos   (coef_main_pos),
+    .coef_adp_accept (coef_adp_accept),
+    .reg_shadow_wr   (reg_shadow_wr),
+    .reg_shadow_idx  (reg_shadow_idx),
+    .ing_valid_i2    (ing_valid_i2),
+    .dec_valid_e     (dec_valid_e),
+    .adp_cold        (adp_cold),
+    .adp_update_i2   (adp_update_i2),
+    .adp_slot        (adp_slot),
+    .adp_live_e      (adp_live_e),
+    .adp_tok_a_e1    (adp_tok_a_e1),
+    .adp_tok_t_e1    (adp_tok_t_e1),
+    .adp_slot_e1     (adp_slot_e1),
+    .adp_apply_e2    (adp_apply_e2),
+    .adp_tap_acc     (adp_tap_acc),
+    .adp_sel_f1      (adp_sel_f1),
+    .adp_shadow_wr   (adp_shadow_wr),
+    .adp_shadow_coefs(adp_shadow_coefs),
+    .adp_shadow_h1   (adp_shadow_h1),
+    .adp_shadow_thr  (adp_shadow_thr),
+    .adp_commit      (adp_commit),
+    .adp_gate_en     (adp_gate_en),
+    .adp_gate_clear  (adp_gate_clear),
+    .adp_levels      (adp_levels),
+    .adp_update_count(adp_update_count),
+    .adp_acq_done    (adp_acq_done),
+    .adp_release     (adp_release),
+    .adp_tim_valid_e1(adp_tim_valid_e1),
+    .adp_tim_track_e1(adp_tim_track_e1),
+    .adp_tim_x_e1    (adp_tim_x_e1),
+    .adp_tim_dec_e1  (adp_tim_dec_e1)
+);
+
+// Timing recovery
+bind lq_timing lq_timing_sva u_timing_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctl_halt_t    (ctl_halt_t),
+    .cfg_phase_step(cfg_phase_step),
+    .reg_phase_wr  (reg_phase_wr),
+    .reg_wdata     (reg_wdata),
+    .reg_rail_clear(reg_rail_clear),
+    .tim_update    (tim_update),
+    .tim_step      (tim_step),
+    .phase_code    (phase_code),
+    .tim_rail      (tim_rail),
+    .tim_rail_event(tim_rail_event),
+    .tim_integ     (tim_integ)
+);
+
+// Sequencer
+bind lq_seq lq_seq_sva #(
+    .DFE(DFE)
+) u_seq_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_seq_en      (cfg_seq_en),
+    .cfg_adapt_freeze(cfg_adapt_freeze),
+    .cfg_timing_hold (cfg_timing_hold),
+    .seq_start       (seq_start),
+    .ing_los         (ing_los),
+    .ing_cal_busy    (ing_cal_busy),
+    .seq_cal_start   (seq_cal_start),
+    .ctl_run_a       (ctl_run_a),
+    .ctl_run_t       (ctl_run_t),
+    .ctl_en_h1       (ctl_en_h1),
+    .ctl_halt_a      (ctl_halt_a),
+    .ctl_halt_t      (ctl_halt_t),
+    .seq_step        (seq_step),
+    .seq_done        (seq_done),
+    .seq_frozen      (seq_frozen),
+    .seq_done_event  (seq_done_event)
 );
