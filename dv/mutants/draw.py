@@ -38,6 +38,10 @@ UNITS = [
     ("coef", r"lq_coef"),
     ("decision", r"lq_(slicer|out)"),
     ("dfe", r"lq_dfe"),
+    ("adapt", r"lq_adapt"),
+    ("timing", r"lq_timing"),
+    ("seq", r"lq_seq"),
+    ("monitor", r"lq_monitor"),
     ("control", r"lq_(regs|core|reset_sync|eq_)"),
 ]
 
@@ -116,7 +120,8 @@ def main():
     except FileNotFoundError:
         pass
     taken = {(row[1], row[2]) for row in existing[1:]}
-    next_id = len(existing[1:]) + 1 if existing else 1
+    numbers = [int(row[0][1:]) for row in existing[1:] if row[0][1:].isdigit()]
+    next_id = max(numbers, default=0) + 1
 
     pool = [c for f in args.files for c in candidates(f)]
     pool = [c for c in pool if (c[0], str(c[1])) not in taken]

@@ -34,3 +34,20 @@ mut_top_build:
 	@$(MAKE) --no-print-directory tb_build TB_CONFIGS="ffe20 dfe20"
 mut_top:
 	@$(MAKE) --no-print-directory tb_test TB_CONFIGS="ffe20 dfe20" TB_SEEDS=1
+
+# Second draw, over the units added after the first one
+MUTANT_SEED_2  ?= lorca-eq-2
+MUTANT_COUNT_2 ?= 10
+MUTANT_FILES_2 ?= $(sort $(wildcard rtl/lq_adapt*.v rtl/lq_timing.v rtl/lq_seq.v rtl/lq_monitor*.v \
+                    rtl/lq_regs_adapt.v rtl/lq_regs_mon.v))
+
+.PHONY: mutants_draw_2 mut_adapt_build mut_adapt
+
+mutants_draw_2:
+	python3 dv/mutants/draw.py --table $(MUTANT_TABLE) --seed $(MUTANT_SEED_2) \
+	  --count $(MUTANT_COUNT_2) --test 'lq_adapt=mut_adapt' --test '.=mut_top' $(MUTANT_FILES_2)
+
+mut_adapt_build:
+	@$(MAKE) --no-print-directory adapt_unit_build ADAPT_UNIT_CFGS="ffe20 dfe20"
+mut_adapt:
+	@$(MAKE) --no-print-directory adapt_unit ADAPT_UNIT_CFGS="ffe20 dfe20"
