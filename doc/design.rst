@@ -19,8 +19,14 @@ replaces the slicer with a one-tap look-ahead decision-feedback equalizer
 
 The datapath is a straight pipeline of ingress, polyphase FFE, decision stage
 and output mapping. The coefficient-set unit feeds the FFE and the decision
-stage with one active set per word, and the register file connects all of them
-to the APB3 port, which runs on the datapath clock.
+stage with one active set per word. Adaptation, timing recovery and the monitor
+take copies of the stream and never stall it. Adaptation reads the trimmed
+samples and the decisions of ten rotating lanes and commits new sets through
+the coefficient-set unit. Timing recovery turns its timing tokens into
+``phase_code``. The monitor measures error power, a histogram and PRBS31
+errors on the decisions. The sequencer drives the bring-up steps, and the
+register file connects every unit to the APB3 port, which runs on the datapath
+clock.
 
 .. code-block:: text
 
@@ -29,19 +35,22 @@ to the APB3 port, which runs on the datapath clock.
    adc_data  --->|   I1, I2   |    |    F1    |    |  S1 (FFE)    |    |   O1   |---> dec_data
                  |  trim, LOS |    | 15 taps  |    |   or lq_dfe  |    |  Gray  |
                  +------------+    +----------+    | D1-D4 (DFE)  |    +--------+
-                   |     ^              ^          +--------------+
-           los <---+     | trims        | active set     ^
-                   |     |         +----------+          | set bundle travels
-                   |     |         | lq_coef  |----------+ with each word
-                   |     |         +----------+
-                   v     |              ^ shadow writes, commit
-                 +----------------------------------+
-   APB3 <------->|   lq_regs: registers, IRQ        |---> irq
-                 +----------------------------------+
+                   |       ^            ^          +--------------+         |
+           los <---+       |            | active          | y_hat, levels   | output word
+                   |       |            | set             v                 v
+                   |       |       +----------+    +--------------+    +------------+
+                   |       |       | lq_coef  |<---|   lq_adapt   |--->| lq_monitor |
+                   |       |       +----------+    +--------------+    +------------+
+                   |       |       shadow, commit     ^        | timing tokens
+                   |       v calibration              |        v
+                   | +-----------+                    |  +-----------+
+                   +>|  lq_seq   |--------------------+->| lq_timing |---> phase_code
+                     +-----------+  run, halt            +-----------+
+                 +--------------------------------------------------------------+
+   APB3 <------->|  lq_regs, lq_regs_adapt, lq_regs_mon: registers, IRQ         |---> irq
+                 +--------------------------------------------------------------+
 
-The following table lists the units. Adaptation, timing recovery, the monitor
-and the bring-up sequencer belong to the design but are not built yet (see
-`Known issues <known_issues.rst>`__).
+The following table lists the units.
 
 ==============  ==================  ===============================================
 Unit            Module              Function
@@ -53,7 +62,15 @@ Coefficients    ``lq_coef``         shadow and active sets, commit, tags, gating
 Slicer          ``lq_slicer``       PAM4 slicer (``lq_eq_ffe``)
 DFE             ``lq_dfe``          look-ahead DFE with carry (``lq_eq_dfe``)
 Output          ``lq_out``          Gray map and output register
-Registers       ``lq_regs``         APB3 slave, register file, interrupts
+Adaptation      ``lq_adapt``        sign-sign updates of taps, h1, levels and
+                                    thresholds, commits, gate release, timing
+                                    tokens
+Timing          ``lq_timing``       Mueller-Muller detector, loop and phase code
+Monitor         ``lq_monitor``      error power, histogram, PRBS31 checker
+Sequencer       ``lq_seq``          bring-up steps and the effective controls
+Registers       ``lq_regs``,        APB3 slave, register file, interrupts, and the
+                ``lq_regs_adapt``,  adaptation, timing, monitor and sequencer
+                ``lq_regs_mon``     registers on an internal register bus
 Reset           ``lq_reset_sync``   two-flop reset synchronizer
 Core, tops      ``lq_core``,        unit instances, reset tree, variant wrappers
                 ``lq_eq_ffe``,
@@ -150,12 +167,14 @@ window the unit counts the trimmed samples whose magnitude reaches
 ``LOS_OFF`` and rises if it is below ``LOS_ON``. The two thresholds give
 hysteresis. After a datapath reset ``los`` is 1.
 
-The offset calibration engine runs for ``CAL_WORDS`` valid words. It keeps a
-16-bit signed accumulator per sub-ADC that adds the sign of every trimmed
-sample of that sub-ADC. When an accumulator reaches plus or minus
-2^CAL_SHIFT, the trim moves by one LSB in the direction that removes the offset
-and the accumulator is cleared. A sub-ADC offset of d LSBs is therefore
-removed to within one LSB.
+The offset calibration engine runs for ``CAL_WORDS`` valid words and
+estimates the mean of each sub-ADC, because the median of PAM4 traffic can lie
+anywhere between the two inner levels. Every trimmed sample is added to a
+22-bit signed accumulator of its sub-ADC and counted, and after each word that
+brings the count to 2^CAL_SHIFT or more the trim moves by the rounded block
+mean, saturating at -64 and 63, and both are cleared. The first three words
+of a block are still trimmed with the old value, which is small against the
+410 words of a block at 160 lanes and the reset ``CAL_SHIFT``.
 
 4.2 Polyphase FFE
 -----------------
@@ -174,13 +193,23 @@ where x[0] to x[13] are the history and x[14 + n] is lane n of the current
 word, and z_n = sat10((S_n + 8) >>> 4). The main tap is c_P, so the taps
 0 to P - 1 are pre-cursors. P is 1 to 4.
 
-Each coefficient is recoded once into five radix-4 Booth digits, and the
-recoded digits are shared by all lanes. Every lane builds the partial products
-of its 15 taps, compresses them in one carry-save tree, adds the final pair,
-rounds half up and saturates. The whole computation is one stage that ends in
-the 10-bit z register of the lane. Each (lane, tap) sample operand passes an
-AND gate that forces it to zero while the tap is gated, so a gated tap's
-partial products and its part of the tree stop toggling.
+Each coefficient is recoded into five radix-4 Booth digits once per set,
+ahead of the edge that loads the set. The FFE reads the set that the
+coefficient-set unit loads next (``coef_next_coefs``, ``coef_next_gated``)
+and its load strobe (``coef_load``). It recodes that set, compresses the
+negate bits and the sign-correction constant to two rows, and registers the
+digits, the two rows and the operand enables on the edge that also loads the
+active set. The recoded set is held in one copy per 20 lanes. Each select
+therefore leaves a register that serves at most 20 lanes, and all copies
+switch on the same edge. The copies have no reset, because the cold start
+loads them on every edge of the datapath reset and on the first edge after it.
+
+Every lane builds the partial products of its 15 taps, compresses them in one
+carry-save tree, adds the final pair, rounds half up and saturates. The whole
+computation is one stage that ends in the 10-bit z register of the lane. Each
+(lane, tap) sample operand passes an AND gate that forces it to zero while the
+tap is gated, so a gated tap's partial products and its part of the tree stop
+toggling.
 
 4.3 Slicer
 ----------
@@ -253,8 +282,7 @@ sets. The exact rules are given in `Interface <interface.rst>`__.
 5.1 Adaptation and the coefficient sets
 ---------------------------------------
 
-Adaptation is not built in this release, but the following rules are part of
-the specification because they decide how it meets the coefficient sets.
+The following rules decide how adaptation meets the coefficient sets.
 
 - Loss of signal blocks only the commits of adaptation. An adaptation commit
   requested in the cycle in which loss of signal is seen is dropped, and the
@@ -281,20 +309,21 @@ gating is left to synthesis.
   history, because it has no operand or partial-sum registers. Gated taps thus
   reduce the FFE's combinational activity, and its few register bits toggle
   only with z.
-- Adaptation is planned to update on every 64th valid word in tracking and
-  to load its registers only on update words.
+- In tracking only every 64th valid word carries adaptation and timing
+  tokens, so the accumulators of both units change on those words only.
 
 The specification's toggle target (tracking at most 60 % of acquisition in the
-FFE and adaptation units) needs adaptation and is not measured yet.
+FFE and adaptation units) is not measured yet.
 
 7. Implementation
 =================
 
 The block has one clock. The reference flow targets ASAP7 at 332.03 MHz
 (3.012 ns), the symbol rate divided by 160. The critical stage is F1, in which
-the tree, final adder, rounding and saturation share one cycle behind the
-fanout of the shared Booth digits to all lanes. The coefficient bus is a clean
-register so that synthesis can buffer or replicate it.
+the partial products, tree, final adder, rounding and saturation share one
+cycle. The stage starts at registers: the I2 samples and the recoded copies of
+the active set. Each copy drives at most 20 lanes, which keeps the coefficient
+fanout out of the path.
 
 Synthesis runs at LANES = 160. Place and route runs at the reduced size
 LANES = 20 from the same configuration and constraints. Neither has been run

@@ -1,5 +1,5 @@
 // ============================================================================
-// lq_ingress_cal.v : sub-ADC offset trims and sign calibration
+// lq_ingress_cal.v : sub-ADC offset trims and mean calibration
 // ============================================================================
 
 module lq_ingress_cal #(
@@ -29,97 +29,97 @@ module lq_ingress_cal #(
   /* verilator lint_on UNUSEDPARAM */
 
   // verilog_format: off
-  localparam integer DEPTH     = (LANES + LQ_SUBADC - 1) / LQ_SUBADC;
-  localparam integer STEP_W    = $clog2(DEPTH + 1) + 1;
-  localparam integer ACC_W     = 16;
-  localparam integer NEXT_W    = ACC_W + 1;
-  localparam [LQ_TRIM_W-1:0] TRIM_MAX = 7'sd63;
-  localparam [LQ_TRIM_W-1:0] TRIM_MIN = -7'sd64;
+  localparam integer DEPTH      = (LANES + LQ_SUBADC - 1) / LQ_SUBADC;
+  localparam integer LEVELS     = $clog2(DEPTH);
+  localparam integer SLOTS      = 1 << LEVELS;
+  localparam integer SUM_W      = LQ_ADC_W + LEVELS;
+  localparam integer COUNT_W    = $clog2(DEPTH + 1);
+  localparam integer BLOCK_MAX  = (1 << LQ_CAL_SHIFT_MAX) + DEPTH - 1;
+  localparam integer BLOCK_W    = $clog2(BLOCK_MAX + 1);
+  localparam integer ACC_W      = $clog2(BLOCK_MAX * (1 << (LQ_ADC_W - 1))) + 1;
+  localparam integer CORR_W     = LQ_TRIM_W + 1;
+  localparam integer NEXT_W     = LQ_TRIM_W + 2;
+  localparam integer DEPTH_LESS = DEPTH - 1;
+  localparam integer FULL_LANES = LANES - DEPTH_LESS * LQ_SUBADC;
+
+  localparam [COUNT_W-1:0]     FILL_FULL     = DEPTH[COUNT_W-1:0];
+  localparam [COUNT_W-1:0]     FILL_SHORT    = DEPTH_LESS[COUNT_W-1:0];
+  localparam [LQ_SUBADC_W:0]   FULL_RESIDUES = FULL_LANES[LQ_SUBADC_W:0];
+  localparam [CORR_W-1:0]      CORR_MAX      = 8'sd127;
+  localparam [CORR_W-1:0]      CORR_MIN      = -8'sd128;
+  localparam [LQ_TRIM_W-1:0]   TRIM_MAX      = 7'sd63;
+  localparam [LQ_TRIM_W-1:0]   TRIM_MIN      = -7'sd64;
   // verilog_format: on
 
-  // ---------------------------------------------------------------------------
-  // Sign sums per lane residue, I3
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
+  // I3 sums per lane residue
+  // ===========================================================================
   // Lanes with equal index modulo 16 always share a sub-ADC within one word,
-  // so the sums are formed per residue and rotated to sub-ADCs afterwards.
-  reg     [LQ_SUBADC*STEP_W-1:0] cal_sum_comb;
-  reg     [          STEP_W-1:0] cal_sum_one;
-  reg     [          STEP_W-1:0] cal_sign;
-  integer                        r;
-  integer                        n;
+  // so the samples are summed per residue and rotated to sub-ADCs afterwards.
+  // The sum is a balanced tree, halved in place level by level.
+  reg     [    SLOTS*SUM_W-1:0] cal_tree;
+  reg     [LQ_SUBADC*SUM_W-1:0] cal_sum_comb;
+  integer                       r;
+  integer                       j;
+  integer                       n;
+  integer                       v;
+  integer                       i;
 
   always @* begin
     for (r = 0; r < LQ_SUBADC; r = r + 1) begin
-      cal_sum_one = {STEP_W{1'b0}};
-      for (n = r; n < LANES; n = n + LQ_SUBADC) begin
-        if (ing_data_i2[LQ_ADC_W*n+LQ_ADC_W-1]) begin
-          cal_sign = {STEP_W{1'b1}};
-        end else if (ing_data_i2[LQ_ADC_W*n+:LQ_ADC_W] != {LQ_ADC_W{1'b0}}) begin
-          cal_sign = {{(STEP_W - 1) {1'b0}}, 1'b1};
-        end else begin
-          cal_sign = {STEP_W{1'b0}};
-        end
-        cal_sum_one = cal_sum_one + cal_sign;
+      cal_tree = {(SLOTS * SUM_W) {1'b0}};
+      for (j = 0; r + j * LQ_SUBADC < LANES; j = j + 1) begin
+        n = r + j * LQ_SUBADC;
+        cal_tree[j*SUM_W+:SUM_W] = {
+          {(SUM_W - LQ_ADC_W + 1) {ing_data_i2[LQ_ADC_W*n+LQ_ADC_W-1]}},
+          ing_data_i2[LQ_ADC_W*n+:LQ_ADC_W-1]
+        };
       end
-      cal_sum_comb[r*STEP_W+:STEP_W] = cal_sum_one;
+      for (v = SLOTS / 2; v > 0; v = v / 2) begin
+        for (i = 0; i < v; i = i + 1) begin
+          cal_tree[i*SUM_W+:SUM_W] = cal_tree[2*i*SUM_W+:SUM_W] + cal_tree[(2*i+1)*SUM_W+:SUM_W];
+        end
+      end
+      cal_sum_comb[r*SUM_W+:SUM_W] = cal_tree[SUM_W-1:0];
     end
   end
 
-  reg                        cal_valid_i3;
-  reg [LQ_SUBADC*STEP_W-1:0] cal_sum_i3;
-  reg [     LQ_SUBADC_W-1:0] cal_phase_i3;
+  reg                       cal_valid_i3;
+  reg                       cal_valid_i4;
+  reg [LQ_SUBADC*SUM_W-1:0] cal_sum_i3;
+  reg [    LQ_SUBADC_W-1:0] cal_phase_i3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cal_valid_i3 <= 1'b0;
-      cal_sum_i3   <= {(LQ_SUBADC * STEP_W) {1'b0}};
-      cal_phase_i3 <= {LQ_SUBADC_W{1'b0}};
+      cal_valid_i4 <= 1'b0;
     end else begin
       cal_valid_i3 <= ing_valid_i2;
-      if (ing_valid_i2) begin
-        cal_sum_i3   <= cal_sum_comb;
-        cal_phase_i3 <= ing_phase_i2;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Rotation to sub-ADCs, I4
-  // ---------------------------------------------------------------------------
-  reg                            cal_valid_i4;
-  reg     [LQ_SUBADC*STEP_W-1:0] cal_step_i4;
-  reg     [LQ_SUBADC*STEP_W-1:0] cal_step_comb;
-  reg     [     LQ_SUBADC_W-1:0] cal_residue;
-  integer                        k;
-
-  always @* begin
-    for (k = 0; k < LQ_SUBADC; k = k + 1) begin
-      cal_residue                     = k[LQ_SUBADC_W-1:0] - cal_phase_i3;
-      cal_step_comb[k*STEP_W+:STEP_W] = cal_sum_i3[cal_residue*STEP_W+:STEP_W];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cal_valid_i4 <= 1'b0;
-      cal_step_i4  <= {(LQ_SUBADC * STEP_W) {1'b0}};
-    end else begin
       cal_valid_i4 <= cal_valid_i3;
-      if (cal_valid_i3) begin
-        cal_step_i4 <= cal_step_comb;
-      end
     end
   end
 
-  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (ing_valid_i2) begin
+      cal_sum_i3   <= cal_sum_comb;
+      cal_phase_i3 <= ing_phase_i2;
+    end
+  end
+
+  // ===========================================================================
   // Run control
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
+  // The run counts words in I4. A word is accumulated a cycle earlier, in I3,
+  // when it will be counted, so that the trim update of a block closed by the
+  // last word lands before busy falls. The word in I3 when a run of zero words
+  // starts is accumulated too, and its block is dropped at the trim update.
   reg  [LQ_CAL_WORDS_W-1:0] cal_left;
   wire                      cal_begin = reg_cal_start & ~ing_cal_busy;
-  wire                      cal_take = ing_cal_busy & cal_valid_i4;
+  wire                      cal_word = ing_cal_busy & cal_valid_i4;
   wire                      cal_none = cal_left == {LQ_CAL_WORDS_W{1'b0}};
   wire                      cal_one = cal_left == {{(LQ_CAL_WORDS_W - 1) {1'b0}}, 1'b1};
-  wire                      cal_finish = ing_cal_busy & (cal_none | (cal_take & cal_one));
+  wire                      cal_finish = ing_cal_busy & (cal_none | (cal_word & cal_one));
+  wire                      cal_take = cal_valid_i3 & (cal_begin | (ing_cal_busy & ~cal_finish));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,82 +135,136 @@ module lq_ingress_cal #(
         if (cal_finish) begin
           ing_cal_busy <= 1'b0;
         end
-        if (cal_take) begin
+        if (cal_word) begin
           cal_left <= cal_left - 1'b1;
         end
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Step limits
-  // ---------------------------------------------------------------------------
-  reg [NEXT_W-1:0] cal_limit_pos;
-  reg [NEXT_W-1:0] cal_limit_neg;
+  // ===========================================================================
+  // Block length
+  // ===========================================================================
+  // A run keeps the CAL_SHIFT of its start. The word taken in the start cycle
+  // is judged with the register value itself.
+  reg  [LQ_CAL_SHIFT_W-1:0] cal_shift;
+  reg  [       BLOCK_W-1:0] cal_block_mask;
+  wire [       BLOCK_W-1:0] cal_mask_cfg = {BLOCK_W{1'b1}} << cfg_cal_shift;
+  wire [       BLOCK_W-1:0] cal_mask = ing_cal_busy ? cal_block_mask : cal_mask_cfg;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cal_limit_pos <= {NEXT_W{1'b0}};
-      cal_limit_neg <= {NEXT_W{1'b0}};
-    end else begin
-      cal_limit_pos <= {{(NEXT_W - 1) {1'b0}}, 1'b1} << cfg_cal_shift;
-      cal_limit_neg <= {NEXT_W{1'b1}} << cfg_cal_shift;
+  always @(posedge clk) begin
+    if (~ing_cal_busy) begin
+      cal_shift      <= cfg_cal_shift;
+      cal_block_mask <= cal_mask_cfg;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Accumulators and trims, I5
-  // ---------------------------------------------------------------------------
-  reg     [    LQ_SUBADC*ACC_W-1:0] cal_acc;
-  reg     [LQ_SUBADC*LQ_TRIM_W-1:0] cal_trim;
-  reg     [    LQ_SUBADC*ACC_W-1:0] cal_acc_next;
-  reg     [LQ_SUBADC*LQ_TRIM_W-1:0] cal_trim_next;
-  reg     [             NEXT_W-1:0] cal_sum;
-  reg     [             STEP_W-1:0] cal_step;
-  reg     [          LQ_TRIM_W-1:0] cal_trim_one;
-  reg                               cal_up;
-  reg                               cal_down;
-  integer                           a;
+  // ===========================================================================
+  // Rotation, accumulators and sample counts
+  // ===========================================================================
+  // A block that closed with the previous word keeps its sum in the
+  // accumulator for the trim update, so the next word starts from zero. The
+  // accumulators are cleared in every idle cycle.
+  reg     [  LQ_SUBADC*ACC_W-1:0] cal_acc;
+  reg     [LQ_SUBADC*BLOCK_W-1:0] cal_count;
+  reg     [        LQ_SUBADC-1:0] cal_close;
+  reg     [  LQ_SUBADC*ACC_W-1:0] cal_acc_next;
+  reg     [LQ_SUBADC*BLOCK_W-1:0] cal_count_next;
+  reg     [        LQ_SUBADC-1:0] cal_end;
+  reg     [      LQ_SUBADC_W-1:0] cal_residue;
+  reg     [            SUM_W-1:0] cal_sum_one;
+  reg     [          COUNT_W-1:0] cal_fill;
+  reg                             cal_fresh;
+  reg     [            ACC_W-1:0] cal_acc_base;
+  reg     [          BLOCK_W-1:0] cal_count_base;
+  reg     [          BLOCK_W-1:0] cal_count_sum;
+  integer                         k;
 
   always @* begin
-    for (a = 0; a < LQ_SUBADC; a = a + 1) begin
-      cal_step = cal_step_i4[a*STEP_W+:STEP_W];
-      cal_sum      = {cal_acc[a*ACC_W+ACC_W-1], cal_acc[a*ACC_W+:ACC_W]} +
-                     {{(NEXT_W - STEP_W) {cal_step[STEP_W-1]}}, cal_step};
-      cal_up = $signed(cal_sum) >= $signed(cal_limit_pos);
-      cal_down = $signed(cal_sum) <= $signed(cal_limit_neg);
-      cal_trim_one = cal_trim[a*LQ_TRIM_W+:LQ_TRIM_W];
+    for (k = 0; k < LQ_SUBADC; k = k + 1) begin
+      cal_residue    = k[LQ_SUBADC_W-1:0] - cal_phase_i3;
+      cal_sum_one    = cal_sum_i3[cal_residue*SUM_W+:SUM_W];
+      cal_fill       = ({1'b0, cal_residue} < FULL_RESIDUES) ? FILL_FULL : FILL_SHORT;
+      cal_fresh      = ~ing_cal_busy | cal_close[k];
+      cal_acc_base   = cal_fresh ? {ACC_W{1'b0}} : cal_acc[k*ACC_W+:ACC_W];
+      cal_count_base = cal_fresh ? {BLOCK_W{1'b0}} : cal_count[k*BLOCK_W+:BLOCK_W];
+      cal_count_sum  = cal_count_base + {{(BLOCK_W - COUNT_W) {1'b0}}, cal_fill};
+      cal_end[k]     = |(cal_count_sum & cal_mask);
 
-      // Accumulator
-      if (cal_begin) begin
-        cal_acc_next[a*ACC_W+:ACC_W] = {ACC_W{1'b0}};
-      end else if (cal_take & (cal_up | cal_down)) begin
-        cal_acc_next[a*ACC_W+:ACC_W] = {ACC_W{1'b0}};
-      end else if (cal_take) begin
-        cal_acc_next[a*ACC_W+:ACC_W] = cal_sum[ACC_W-1:0];
+      if (cal_take) begin
+        cal_acc_next[k*ACC_W+:ACC_W] = cal_acc_base +
+            {{(ACC_W - SUM_W + 1) {cal_sum_one[SUM_W-1]}}, cal_sum_one[SUM_W-2:0]};
+        cal_count_next[k*BLOCK_W+:BLOCK_W] = cal_count_sum;
       end else begin
-        cal_acc_next[a*ACC_W+:ACC_W] = cal_acc[a*ACC_W+:ACC_W];
-      end
-
-      // Trim, register write or saturating step
-      if (reg_trim_wr[a/4] & ~ing_cal_busy) begin
-        cal_trim_next[a*LQ_TRIM_W+:LQ_TRIM_W] = reg_wdata[(a%4)*8+:LQ_TRIM_W];
-      end else if (cal_take & cal_up & (cal_trim_one != TRIM_MAX)) begin
-        cal_trim_next[a*LQ_TRIM_W+:LQ_TRIM_W] = cal_trim_one + 1'b1;
-      end else if (cal_take & cal_down & (cal_trim_one != TRIM_MIN)) begin
-        cal_trim_next[a*LQ_TRIM_W+:LQ_TRIM_W] = cal_trim_one - 1'b1;
-      end else begin
-        cal_trim_next[a*LQ_TRIM_W+:LQ_TRIM_W] = cal_trim_one;
+        cal_acc_next[k*ACC_W+:ACC_W]       = cal_acc_base;
+        cal_count_next[k*BLOCK_W+:BLOCK_W] = cal_count_base;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cal_acc  <= {(LQ_SUBADC * ACC_W) {1'b0}};
+      cal_close <= {LQ_SUBADC{1'b0}};
+    end else begin
+      cal_close <= {LQ_SUBADC{cal_take}} & cal_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (~ing_cal_busy | cal_take | (|cal_close)) begin
+      cal_acc   <= cal_acc_next;
+      cal_count <= cal_count_next;
+    end
+  end
+
+  // ===========================================================================
+  // Trims
+  // ===========================================================================
+  // The block sum is shifted with one extra low bit, which holds bit
+  // CAL_SHIFT - 1 of the sum and so rounds half up through the carry input
+  // of the trim adder. The quotient is clamped to 8 bits first, which keeps
+  // the adder narrow and still saturates the trim correctly.
+  reg        [LQ_SUBADC*LQ_TRIM_W-1:0] cal_trim;
+  reg        [LQ_SUBADC*LQ_TRIM_W-1:0] cal_trim_next;
+  reg signed [                ACC_W:0] cal_scaled;
+  reg        [              ACC_W-1:0] cal_quot;
+  reg        [             CORR_W-1:0] cal_corr;
+  reg        [             NEXT_W-1:0] cal_trim_sum;
+  reg        [          LQ_TRIM_W-1:0] cal_trim_one;
+  reg                                  cal_high;
+  reg                                  cal_low;
+  reg                                  cal_over;
+  integer                              u;
+
+  always @* begin
+    for (u = 0; u < LQ_SUBADC; u = u + 1) begin
+      cal_scaled = $signed({cal_acc[u*ACC_W+:ACC_W], 1'b0}) >>> cal_shift;
+      cal_quot = cal_scaled[ACC_W:1];
+      cal_high = ~cal_quot[ACC_W-1] & (|cal_quot[ACC_W-2:CORR_W-1]);
+      cal_low = cal_quot[ACC_W-1] & ~(&cal_quot[ACC_W-2:CORR_W-1]);
+      cal_corr = cal_high ? CORR_MAX : cal_low ? CORR_MIN : cal_quot[CORR_W-1:0];
+      cal_trim_one = cal_trim[u*LQ_TRIM_W+:LQ_TRIM_W];
+      cal_trim_sum = {{(NEXT_W - LQ_TRIM_W) {cal_trim_one[LQ_TRIM_W-1]}}, cal_trim_one} +
+          {cal_corr[CORR_W-1], cal_corr} + {{(NEXT_W - 1) {1'b0}}, cal_scaled[0]};
+      cal_over     = cal_trim_sum[NEXT_W-1] ? ~&cal_trim_sum[NEXT_W-2:LQ_TRIM_W-1] :
+          |cal_trim_sum[NEXT_W-2:LQ_TRIM_W-1];
+
+      if (reg_trim_wr[u/4] & ~ing_cal_busy) begin
+        cal_trim_next[u*LQ_TRIM_W+:LQ_TRIM_W] = reg_wdata[(u%4)*8+:LQ_TRIM_W];
+      end else if (cal_close[u] & ~cal_none & cal_over) begin
+        cal_trim_next[u*LQ_TRIM_W+:LQ_TRIM_W] = cal_trim_sum[NEXT_W-1] ? TRIM_MIN : TRIM_MAX;
+      end else if (cal_close[u] & ~cal_none) begin
+        cal_trim_next[u*LQ_TRIM_W+:LQ_TRIM_W] = cal_trim_sum[LQ_TRIM_W-1:0];
+      end else begin
+        cal_trim_next[u*LQ_TRIM_W+:LQ_TRIM_W] = cal_trim_one;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       cal_trim <= {(LQ_SUBADC * LQ_TRIM_W) {1'b0}};
     end else begin
-      cal_acc  <= cal_acc_next;
       cal_trim <= cal_trim_next;
     end
   end
