@@ -38,7 +38,25 @@ start, commit acceptance and gate evaluation, the register file with access
 types and ``pslverr`` rules, the interrupts, the loss-of-signal windows, the
 saturation count and both resets. Calibration is modelled as an algorithm,
 and its tests check the result within one LSB, because the delay of a trim
-update is not specified.
+update is not specified. The trims are treated as exact while no block can
+give a correction. That holds for a sub-ADC while its sample count since the
+start stays more than eight words of samples below 2^CAL_SHIFT, or while the
+magnitudes of its samples add up to less than 2^(CAL_SHIFT - 1). The margin
+covers the words that the engine may take at its start and end.
+
+Adaptation, timing recovery, the monitor and the sequencer are cycle models
+of their units, owned by the top-level model and fed from its words. Each
+takes the inputs of one cycle and gives the outputs of that cycle, so a unit
+testbench can drive one alone. Adaptation commits go through the same
+acceptance as software commits, and the datapath equalizes every later word
+with the committed set. Where the specification leaves a cycle open, the
+model marks the affected outputs as not compared instead of choosing one
+reading. It does so for a sequencer step that ends while the end of
+calibration is uncertain, and the adaptation and timing outputs then stay
+uncompared until the next datapath reset, so the tests give
+``SEQ_LEN_OFFSET`` at least ten words more than ``CAL_WORDS``. The PRBS
+checker is exact, with ``PRBS_CTRL.EN`` taken in the output cycle of each
+word.
 
 The serial equalizer (``dv/channel``) is a double-precision LMS equalizer that
 follows equation (1) of Efinger and Speidel, "A Parallel Equalizer for
@@ -58,6 +76,19 @@ access phase, so a test can align a commit with the stream. Each top is built
 with assertions enabled and the bound checkers of ``rtl/lq_sva.f``, for
 ``lq_eq_ffe`` and ``lq_eq_dfe`` at 160 and 20 lanes. Runs start from a random
 initial state, so no test depends on a value that reset does not set.
+
+The bench (``dv/tb/lq_bench.cpp``) can take the ADC words from the channel
+model instead of a synthetic signal. The PHY then samples every word at the
+phase code that the block drove a set number of words earlier, from 0 to 8,
+so the timing loop is closed through the channel. An offset can be added to
+the applied code, which moves the best code of the channel, also beyond
+either end of the code range. The bench counts the symbol errors of the
+output lanes P and up against the transmitted symbols. The noise of each
+channel and variant is the level of the noise levels file, at which the
+serial equalizer reaches a symbol error ratio of 10^-4.
+
+Each test runs in a process of its own, and the runner starts up to eight at
+a time. Tests that need long runs at the channel's pace run at 20 lanes only.
 
 4. Assertions
 =============
@@ -114,11 +145,11 @@ one variant only, and each compares every output word with the model.
 ==========================  ========  ========================================================
 Test                        Variant   Covers
 ==========================  ========  ========================================================
-``register_reset_values``   both      reset value of every built register, ``CONFIG`` per
-                                      variant and lane count
+``register_reset_values``   both      reset value of every register, ``CONFIG`` per variant
+                                      and lane count
 ``register_access``         both      read-back masks and sign extension, value rules,
                                       read-only registers, every word address against the
-                                      map, units not built, h1 registers in ``lq_eq_ffe``
+                                      map, h1 registers and ``SEQ_LEN_DFE`` in ``lq_eq_ffe``
 ``dp_reset_refusals``       both      datapath-owned writes and commands refused during the
                                       soft reset, register file still writable,
                                       ``STATUS.DP_RESET``
@@ -161,6 +192,82 @@ Test                        Variant   Covers
 ``apb_random``              both      3,000 random accesses with soft resets during traffic
 ==========================  ========  ========================================================
 
+The tests of adaptation, timing recovery, the monitor, the sequencer and
+their registers are listed in the following table. Tests marked 20 run at 20
+lanes only, and a name ending in ``*`` stands for one test on each channel
+(``b2b``, ``500m``, ``2km`` and ``3km``), of which ``500m`` and ``3km`` run at
+20 lanes only. Unless a test says otherwise, the link is a channel at its
+noise level with the reset gains, and the lock bound is 8 codes around the
+best phase of the noise levels file.
+
+===================================  ========  ====================================================
+Test                                 Variant   Covers
+===================================  ========  ====================================================
+``control_register_access``          both      read-back masks of the new registers, read-only and
+                                               unmapped words, ``MON_WINDOW`` rule, ``CMD`` bits 4
+                                               and 5, ``SEQ_LEN_DFE`` in ``lq_eq_ffe``
+``control_dp_reset``                 both      datapath-state registers read 0 and ``PHASE_CODE``
+                                               64 in the soft reset, ``PHASE_CODE``,
+                                               ``TIMING_STATUS``, ``PRBS_CLEAR`` and ``SEQ_START``
+                                               refused, cold levels
+``control_run_refusals``             both      shadow writes and commits refused while adaptation
+                                               runs or is frozen, ``GATE_CLEAR`` accepted,
+                                               ``PHASE_CODE`` refused unless held, run bits from
+                                               the sequencer, a ``CMD`` write with one refused
+                                               command
+``control_irq_set_against_clear``    both      ``LOS_SET``, ``CAL_DONE``, ``PHASE_RAIL``,
+                                               ``SEQ_DONE`` and ``PRBS_ERR`` cleared in the cycle
+                                               of the event and in the cycle after
+``timing_status_set_against_clear``  both      ``RAIL_HIGH`` written 1 in the cycle the rail is
+                                               reached again
+``control_random_init``              both      every unit running after a one-cycle reset from a
+                                               random initial state, three seeds
+``control_apb_random``               both      random accesses to the new registers and commands
+                                               with every unit running, soft resets
+``adapt_cold_*``                     both      acquisition from cold at the best phase on each
+                                               channel, levels, sets, ``UPDATE_COUNT``,
+                                               ``COMMIT_COUNT``, symbol errors
+``adapt_acq_to_track``               both      ``ACQ_DONE``, ``FREEZE``, update rate in tracking,
+                                               gating in tracking only
+``adapt_commit_every_update``        both      ``COMMIT_INTVL`` 1 with a large h1 step and random
+                                               h1 and thresholds, a commit on every update word
+``adapt_los_commit``                 both      ``los`` rising one cycle before, in and after the
+                                               cycle of an adaptation commit request
+``adapt_software_resume``            both      software set committed, adaptation resumed, next
+                                               commit within the change of one interval (S2)
+``adapt_gate_release``               20        gated taps released after a change from b2b to 3 km,
+                                               a tap back above the threshold (S1)
+``timing_lock_*``                    both      lock on each channel from cold with adaptation from
+                                               cold, then from 4 codes either side of the best
+                                               phase
+``timing_phy_delay``                 20        PHY delay of 0 to 8 words, lock in every case
+``timing_rail``                      both      both rails through a PHY offset, no wrap, sticky
+                                               bits, ``PHASE_RAIL``, leaving the rail
+``timing_los_hold``                  both      code held through ``los`` and ``HOLD``, code write,
+                                               integral cleared
+``timing_reset_traffic``             both      code 64 in and after the soft reset and ``rst_n``
+``timing_track_long``                20        2^22 symbols of tracking with the FFE and h1
+                                               adapting, code within the lock bound (R1, R2)
+``monitor_prbs_count``               both      PRBS31 line errors counted three times, errors in
+                                               the first and last lanes and across words, lock,
+                                               burst, ``PRBS_CLEAR``, ``PRBS_ERR_HI``,
+                                               ``PRBS_ERR``, disable
+``monitor_prbs_gaps``                both      PRBS31 line errors on a gapped stream
+``monitor_errpow_hist``              both      error power, counts, histogram and ``MON_COUNT`` per
+                                               window, disable, shortened window
+``seq_bringup_*``                    both      bring-up with the loop closed on each channel,
+                                               twice, step lengths, ``DONE`` bits, ``SEQ_DONE``,
+                                               lock and symbol errors in TRACK
+``seq_auto_start``                   both      ``AUTO`` start at the cold start, ``EN`` to 0,
+                                               ``SEQ_START`` refused, and accepted while running
+``seq_los_each_step``                both      ``los`` in every step, ``FROZEN``, count held,
+                                               restart at OFFSET or TIMING (R6)
+``seq_soft_reset_track``             20        soft reset in TRACK with gating, bring-up from cold,
+                                               no gating before TRACK (R5)
+``seq_resets_mid_traffic``           both      soft reset and ``rst_n`` alone with the loops
+                                               running, access in the first cycle after each
+===================================  ========  ====================================================
+
 The unit testbenches run the scenarios in the following table, each on a
 fixed list of seeds.
 
@@ -200,6 +307,14 @@ DFE carry changes between consecutive words                 dfe_carry_flip
 access waiting on ``pready`` during ``rst_n``               hard_reset_traffic
 access in the first cycle after each reset                  hard_reset_traffic, soft_reset_traffic
 datapath-owned write refused in the soft reset              dp_reset_refusals
+adaptation commits on consecutive update words              adapt_commit_every_update
+adaptation commit request in the cycle ``los`` rises        adapt_los_commit
+gated taps released and one returning                       adapt_gate_release
+phase code held at 0 and at 127                             timing_rail
+PHY delay of 0 and of 8 words                               timing_phy_delay
+PRBS line error in the last lane of a word                  monitor_prbs_count
+restart at OFFSET and at TIMING after ``los``               seq_los_each_step
+soft reset in TRACK                                         seq_soft_reset_track
 ==========================================================  ======================================
 
 8. What is run
@@ -212,15 +327,8 @@ top-level tests at 20 lanes on the team's second simulator, as described in
 mutants`` applies each one-line RTL fault of the table in ``dv/mutants`` to a
 copy of the design and runs the test named for it, which must fail.
 
-Tests of adaptation, timing recovery, the monitor and the sequencer, the
-toggle measurement, the convergence target and the line and branch coverage
-target are not built yet (`Known issues <known_issues.rst>`__). The following
-cases are planned for adaptation, from the rules of the design, section 5.1.
-
-* A tap gated in tracking on a channel that then drifts, so that its best
-  value grows past the gate threshold: the tap must be un-gated and adapted
-  within ``GATE_PERIOD`` commits.
-* Software writes a converged set, commits it and starts adaptation: the next
-  adaptation commit must stay within one step of the written set.
-* An adaptation commit in the cycle loss of signal rises: it is dropped and
-  the active set is unchanged.
+The top-level tests run on two seeds for each configuration. The tests
+marked 20 run at 20 lanes only, and most others run fewer words at 160 lanes,
+where a cycle costs about eight times as much. The toggle measurement, the
+convergence target and the line and branch coverage target are not built yet
+(`Known issues <known_issues.rst>`__).

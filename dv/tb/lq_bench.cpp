@@ -6,12 +6,26 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <stdexcept>
 
 using namespace lq;
 
 std::vector<LqTest>& lq_tests() {
   static std::vector<LqTest> tests;
   return tests;
+}
+
+bool lq_in_scope(const LqTest& test) {
+  if (!(test.scope & (LQ_DFE ? kDfe : kFfe))) return false;
+  return !(test.scope & kNarrow) || LQ_LANES <= 20;
+}
+
+const std::vector<channel_model::NoiseLevel>& lq_noise_levels() {
+  static const std::vector<channel_model::NoiseLevel> levels = [] {
+    const char* path = std::getenv("LQ_NOISE_LEVELS");
+    return channel_model::read_noise_levels(path ? path : "dv/tests/cases/noise_levels.txt");
+  }();
+  return levels;
 }
 
 void lq_result(const char* format, ...) {
@@ -26,20 +40,34 @@ void lq_result(const char* format, ...) {
 
 LqBench::LqBench(uint32_t seed)
     : model(LQ_LANES, LQ_DFE), checker(model), harness(LQ_LANES, LQ_DFE, seed), rng(seed) {
-  harness.set_monitor([this](const LqPortCycle& port) { checker.check(port); });
+  harness.set_monitor([this](const LqPortCycle& port) {
+    checker.check(port);
+    if (observer) observer(port);
+  });
   if (const char* trace = std::getenv("LQ_TRACE")) {
     checker.trace_first = std::strtoull(trace, nullptr, 10);
     const char* colon = std::strchr(trace, ':');
     checker.trace_last = colon ? std::strtoull(colon + 1, nullptr, 10) : checker.trace_first;
   }
   harness.set_source([this](std::vector<int>& samples) { return source(samples); });
+  harness.set_sink([this](const std::vector<uint8_t>& levels) { count_link_errors(levels); });
 }
 
 // ----------------------------------------------------------------------------
 // Stimulus
 // ----------------------------------------------------------------------------
 void LqBench::fill(std::vector<int>& samples) {
-  if (custom) {
+  if (link.phy) {
+    link.codes.push_back(harness.top().phase_code);
+    link.applied = link.codes.front();
+    link.codes.pop_front();
+    link.starts.push_back({harness.cycle(), link.symbol});
+    while (link.starts.size() > 64) link.starts.pop_front();
+    for (int n = 0; n < lanes; ++n)
+      samples[n] = channel_model::quantize_adc(
+          link.phy->analogue(link.symbol + n, link.applied + link.phase_offset));
+    link.symbol += lanes;
+  } else if (custom) {
     custom(samples);
   } else {
     static const int kLevels[4] = {-24, -8, 8, 24};
@@ -82,9 +110,52 @@ bool LqBench::source(std::vector<int>& samples) {
   // Offsets and the kept stream assume every word is accepted, so tests that
   // use them keep traffic off across resets.
   fill(samples);
+  if (edit) edit(samples);
   ++words_sent;
   if (keep_stream) sent_stream.insert(sent_stream.end(), samples.begin(), samples.end());
   return true;
+}
+
+// ----------------------------------------------------------------------------
+// Channel stimulus
+// ----------------------------------------------------------------------------
+const channel_model::NoiseLevel& LqBench::use_channel(const std::string& name, int delay_words,
+                                                      double noise_scale, uint64_t seed) {
+  const channel_model::ChannelParams* params = channel_model::find_channel(name);
+  const channel_model::NoiseLevel* level =
+      channel_model::find_noise_level(lq_noise_levels(), name, dfe ? "lq_eq_dfe" : "lq_eq_ffe");
+  if (!params || !level) throw std::runtime_error("no channel or noise level named " + name);
+  link.level = *level;
+  link.phy = std::make_unique<channel_model::Phy>(
+      *params, level->noise_lsb * noise_scale, seed ? seed : rng());
+  link.symbol = 0;
+  link.codes.clear();
+  link.starts.clear();
+  set_phy_delay(delay_words);
+  return link.level;
+}
+
+void LqBench::set_phy_delay(int words) {
+  if (words < 0 || words > 8) throw std::runtime_error("PHY delay outside 0 to 8 words");
+  link.delay = words;
+  while (static_cast<int>(link.codes.size()) > words) link.codes.pop_front();
+  while (static_cast<int>(link.codes.size()) < words)
+    link.codes.push_front(link.codes.empty() ? link.applied : link.codes.front());
+}
+
+// An output word leaves a fixed latency after its input word, and lane n >= P
+// decides sample n - P of that word
+void LqBench::count_link_errors(const std::vector<uint8_t>& levels) {
+  if (!link.phy || !link.measure) return;
+  const uint64_t input_cycle = harness.cycle() - static_cast<uint64_t>(model.latency());
+  while (!link.starts.empty() && link.starts.front().first < input_cycle) link.starts.pop_front();
+  if (link.starts.empty() || link.starts.front().first != input_cycle) return;
+  const int64_t start = link.starts.front().second;
+  const int main_pos = model.datapath().main_pos();
+  for (int n = main_pos; n < lanes; ++n) {
+    link.errors += levels[n] != link.phy->level(start + n - main_pos);
+    ++link.symbols;
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -179,6 +250,15 @@ void LqBench::note(const char* format, ...) {
   std::vsnprintf(text, sizeof text, format, args);
   va_end(args);
   std::printf("  %s\n", text);
+}
+
+void LqBench::expect_exact(uint64_t words, const char* what) {
+  expect(model.loops_exact(), "%s: the model lost the exact state, ports not compared", what);
+  expect(checker.phase_unknown_cycles() == 0, "%s: phase code not compared in %llu cycles", what,
+         static_cast<unsigned long long>(checker.phase_unknown_cycles()));
+  expect(checker.words_compared() >= words, "%s: %llu words compared, fewer than %llu", what,
+         static_cast<unsigned long long>(checker.words_compared()),
+         static_cast<unsigned long long>(words));
 }
 
 bool LqBench::passed() const {

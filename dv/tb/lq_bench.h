@@ -5,13 +5,16 @@
 
 #include <cstdarg>
 #include <cstdint>
+#include <deque>
 #include <functional>
+#include <memory>
 #include <random>
 #include <set>
 #include <string>
 #include <vector>
 
 #include "Vtop.h"
+#include "lq_channel.h"
 #include "lq_checker.h"
 #include "lq_harness.h"
 #include "lq_model.h"
@@ -36,6 +39,32 @@ enum class LqSignal {
 };
 
 // ----------------------------------------------------------------------------
+// Channel and PHY in closed loop
+// ----------------------------------------------------------------------------
+// The phase code on the port in the cycle of word w sets the sampling phase
+// of word w + delay. phase_offset is added to the applied code, so the best
+// code can be moved off the middle or beyond either end of the range.
+struct LqLink {
+  std::unique_ptr<channel_model::Phy> phy;
+  channel_model::NoiseLevel level;  // noise, main position and best phase
+  int delay = channel_model::kPhyDelayWords;
+  int phase_offset = 0;
+  std::deque<int> codes;    // codes on their way to the PHY
+  int64_t symbol = 0;       // next symbol to sample
+  int applied = channel_model::kPhaseMid;  // code of the last word sampled
+
+  // Symbol errors of the output lanes P and up, counted while measure is set
+  bool measure = false;
+  uint64_t errors = 0;
+  uint64_t symbols = 0;
+  std::deque<std::pair<uint64_t, int64_t>> starts;  // port cycle, first symbol
+};
+
+// Noise levels written by the channel generator
+const std::vector<channel_model::NoiseLevel>& lq_noise_levels();
+const char* const kLqChannels[4] = {"b2b", "500m", "2km", "3km"};
+
+// ----------------------------------------------------------------------------
 // Bench
 // ----------------------------------------------------------------------------
 class LqBench {
@@ -56,6 +85,9 @@ class LqBench {
   int offset[lq::kSubAdc] = {};  // added to raw codes per sub-ADC
   std::set<uint64_t> valid_cycles;  // extra valid cycles, used while traffic is off
   std::function<void(std::vector<int>&)> custom;  // replaces the signal when set
+  LqLink link;                                     // replaces both when its PHY is set
+  std::function<void(const LqPortCycle&)> observer;  // every cycle, after the model
+  std::function<void(std::vector<int>&)> edit;       // changes a word after the signal
 
   // Words sent since the last datapath reset, as the bench sees them
   uint64_t words_sent = 0;
@@ -80,10 +112,20 @@ class LqBench {
   void commit();
   void random_set(int main_pos, bool extreme = false);
 
+  // Channel stimulus. The noise is the level of this variant in the noise
+  // levels file times noise_scale. Returns that file entry.
+  const channel_model::NoiseLevel& use_channel(const std::string& name, int delay_words,
+                                               double noise_scale = 1.0, uint64_t seed = 0);
+  void set_phy_delay(int words);
+  void stop_channel() { link.phy.reset(); }
+
   // Checks
   void expect(bool condition, const char* format, ...) __attribute__((format(printf, 3, 4)));
   void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
   bool passed() const;
+  // Fails unless the model still predicts every port value and at least
+  // the given number of output words were compared
+  void expect_exact(uint64_t words, const char* what);
   int assertions_in_first_reset() const { return reset_assertions_; }
   void summary(std::vector<std::string>& lines) const;
 
@@ -94,6 +136,7 @@ class LqBench {
  private:
   bool source(std::vector<int>& samples);
   void fill(std::vector<int>& samples);
+  void count_link_errors(const std::vector<uint8_t>& levels);
 
   int failures_ = 0;
   std::vector<std::string> messages_;
@@ -104,10 +147,14 @@ class LqBench {
 // ----------------------------------------------------------------------------
 // Registry
 // ----------------------------------------------------------------------------
+// kNarrow tests run only at 20 lanes. kEarly tests are started ahead of the
+// others, because they are the longest.
 enum LqScope : unsigned {
   kFfe = 1,
   kDfe = 2,
   kBoth = 3,
+  kNarrow = 4,
+  kEarly = 8,
 };
 
 struct LqTest {
@@ -117,6 +164,7 @@ struct LqTest {
 };
 
 std::vector<LqTest>& lq_tests();
+bool lq_in_scope(const LqTest& test);
 
 struct LqTestRegistration {
   LqTestRegistration(const char* name, unsigned scope, std::function<void(LqBench&)> body) {

@@ -26,11 +26,11 @@ void LqChecker::check(const LqPortCycle& port) {
   if (port.cycle < first_cycle) return;
   if (port.cycle >= trace_first && port.cycle <= trace_last)
     std::printf("trace %llu: rst_n %d valid %d apb %d%d%d 0x%03X w 0x%08X r 0x%08X err %d/%d "
-                "dec %d/%d los %d/%d irq %d/%d\n",
+                "dec %d/%d los %d/%d irq %d/%d code %d/%d\n",
                 static_cast<unsigned long long>(port.cycle), port.rst_n, port.adc_valid,
                 port.psel, port.penable, port.pwrite, port.paddr, port.pwdata, port.prdata,
                 port.pslverr, out.pslverr, port.dec_valid, out.dec_valid, port.los, out.los,
-                port.irq, out.irq);
+                port.irq, out.irq, port.phase_code, out.phase_code);
   char text[200];
 
   // APB
@@ -94,7 +94,9 @@ void LqChecker::check(const LqPortCycle& port) {
     std::snprintf(text, sizeof text, "irq expected %d seen %d", out.irq, port.irq);
     report(port.cycle, text);
   }
-  if (port.phase_code != out.phase_code) {
+  if (!out.phase_known) {
+    ++phase_unknown_;
+  } else if (port.phase_code != out.phase_code) {
     std::snprintf(text, sizeof text, "phase_code expected %d seen %d", out.phase_code,
                   port.phase_code);
     report(port.cycle, text);

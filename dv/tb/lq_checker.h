@@ -33,6 +33,7 @@ class LqChecker {
 
   int errors() const { return errors_; }
   uint64_t words_compared() const { return words_; }
+  uint64_t phase_unknown_cycles() const { return phase_unknown_; }
   const std::vector<std::string>& messages() const { return messages_; }
   const LqModel::Out& last() const { return out_; }
 
@@ -45,5 +46,6 @@ class LqChecker {
   LqModel::Out out_;
   int errors_ = 0;
   uint64_t words_ = 0;
+  uint64_t phase_unknown_ = 0;
   std::vector<std::string> messages_;
 };

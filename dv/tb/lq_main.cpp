@@ -4,22 +4,27 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <exception>
+#include <stdexcept>
 #include <string>
+#include <vector>
 
 #include "lq_bench.h"
 
-static const char* config_name() {
+namespace {
+
+const char* config_name() {
   static std::string name = std::string(LQ_DFE ? "dfe" : "ffe") + std::to_string(LQ_LANES);
   return name.c_str();
 }
 
 // Runs in the child, so a crash or a hang of one test cannot hide the others
-static int run_one(const LqTest& test, uint32_t seed) {
+int run_one(const LqTest& test, uint32_t seed) {
   std::vector<std::string> lines;
   bool ok = false;
   try {
@@ -35,10 +40,56 @@ static int run_one(const LqTest& test, uint32_t seed) {
   return ok ? 0 : 1;
 }
 
+struct Job {
+  const LqTest* test = nullptr;
+  pid_t pid = 0;
+  std::FILE* output = nullptr;
+  std::chrono::steady_clock::time_point start;
+  double seconds = 0.0;
+  int status = 0;
+  bool running = false;
+  bool done = false;
+};
+
+// The child writes into its own file, so parallel tests print in order
+void launch(Job& job, uint32_t seed, int timeout) {
+  job.output = std::tmpfile();
+  if (!job.output) throw std::runtime_error("no temporary file for a test");
+  std::fflush(stdout);
+  job.start = std::chrono::steady_clock::now();
+  pid_t child = fork();
+  if (child == 0) {
+    dup2(fileno(job.output), STDOUT_FILENO);
+    alarm(static_cast<unsigned>(timeout));
+    std::_Exit(run_one(*job.test, seed));
+  }
+  job.pid = child;
+  job.running = true;
+}
+
+bool report(Job& job, uint32_t seed) {
+  std::rewind(job.output);
+  char buffer[4096];
+  size_t got;
+  while ((got = std::fread(buffer, 1, sizeof buffer, job.output)) > 0)
+    std::fwrite(buffer, 1, got, stdout);
+  std::fclose(job.output);
+  bool ok = WIFEXITED(job.status) && WEXITSTATUS(job.status) == 0;
+  std::string how;
+  if (WIFSIGNALED(job.status)) how = " (signal " + std::to_string(WTERMSIG(job.status)) + ")";
+  std::printf("%s %s %s seed %u %.1f s%s\n", ok ? "PASS" : "FAIL", config_name(), job.test->name,
+              seed, job.seconds, how.c_str());
+  std::fflush(stdout);
+  return ok;
+}
+
+}  // namespace
+
 int main(int argc, char** argv) {
   uint32_t seed = 1;
   const char* only = nullptr;
   int timeout = 600;
+  int jobs = 1;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc)
       seed = static_cast<uint32_t>(std::strtoul(argv[++i], nullptr, 0));
@@ -46,51 +97,70 @@ int main(int argc, char** argv) {
       only = argv[++i];
     else if (!std::strcmp(argv[i], "--timeout") && i + 1 < argc)
       timeout = std::atoi(argv[++i]);
+    else if (!std::strcmp(argv[i], "--jobs") && i + 1 < argc)
+      jobs = std::max(1, std::atoi(argv[++i]));
     else if (!std::strcmp(argv[i], "--list")) {
       for (const LqTest& test : lq_tests())
-        if (test.scope & (LQ_DFE ? kDfe : kFfe)) std::printf("%s\n", test.name);
+        if (lq_in_scope(test)) std::printf("%s\n", test.name);
       return 0;
     } else {
-      std::fprintf(stderr, "usage: %s [--seed N] [--test NAME] [--timeout S] [--list]\n", argv[0]);
+      std::fprintf(stderr,
+                   "usage: %s [--seed N] [--test NAME] [--timeout S] [--jobs N] [--list]\n",
+                   argv[0]);
       return 2;
     }
   }
 
+  std::vector<Job> queue;
+  for (const LqTest& test : lq_tests()) {
+    if (!lq_in_scope(test) || (only && std::strcmp(only, test.name))) continue;
+    Job job;
+    job.test = &test;
+    queue.push_back(job);
+  }
+
+  // Start order: the long tests first; results still print in test order
+  std::vector<size_t> order;
+  for (size_t k = 0; k < queue.size(); ++k)
+    if (queue[k].test->scope & kEarly) order.push_back(k);
+  for (size_t k = 0; k < queue.size(); ++k)
+    if (!(queue[k].test->scope & kEarly)) order.push_back(k);
+
   int passed = 0;
   int failed = 0;
-  bool found = false;
-  for (const LqTest& test : lq_tests()) {
-    if (!(test.scope & (LQ_DFE ? kDfe : kFfe))) continue;
-    if (only && std::strcmp(only, test.name)) continue;
-    found = true;
-
-    auto start = std::chrono::steady_clock::now();
-    std::fflush(stdout);
-    pid_t child = fork();
-    if (child == 0) {
-      alarm(static_cast<unsigned>(timeout));
-      std::_Exit(run_one(test, seed));
+  size_t next = 0;
+  size_t printed = 0;
+  int running = 0;
+  while (printed < queue.size()) {
+    while (running < jobs && next < order.size()) {
+      launch(queue[order[next++]], seed, timeout);
+      ++running;
     }
     int status = 0;
-    waitpid(child, &status, 0);
-    double seconds =
-        std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-
-    bool ok = WIFEXITED(status) && WEXITSTATUS(status) == 0;
-    if (ok)
-      ++passed;
-    else
-      ++failed;
-    std::string how;
-    if (WIFSIGNALED(status)) how = " (signal " + std::to_string(WTERMSIG(status)) + ")";
-    std::printf("%s %s %s seed %u %.1f s%s\n", ok ? "PASS" : "FAIL", config_name(), test.name,
-                seed, seconds, how.c_str());
-    std::fflush(stdout);
+    pid_t child = waitpid(-1, &status, 0);
+    if (child < 0) break;
+    for (Job& job : queue)
+      if (job.running && job.pid == child) {
+        job.running = false;
+        job.done = true;
+        job.status = status;
+        job.seconds =
+            std::chrono::duration<double>(std::chrono::steady_clock::now() - job.start).count();
+        --running;
+      }
+    while (printed < queue.size() && queue[printed].done) {
+      if (report(queue[printed], seed))
+        ++passed;
+      else
+        ++failed;
+      ++printed;
+    }
   }
-  if (only && !found) {
+  if (only && queue.empty()) {
     std::printf("FAIL %s %s: no such test for this configuration\n", config_name(), only);
     ++failed;
   }
+  failed += static_cast<int>(queue.size() - printed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

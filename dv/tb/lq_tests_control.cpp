@@ -6,6 +6,7 @@
 #include <memory>
 
 #include "lq_bench.h"
+#include "lq_tb_regs.h"
 
 using namespace lq;
 
@@ -52,8 +53,8 @@ LQ_TEST(register_reset_values, kBoth) {
       {kRegLosWindow, 64},
       {kRegLosOn, lanes * 4},
       {kRegLosOff, lanes * 16},
-      {kRegCalWords, 4096},
-      {kRegCalShift, 6},
+      {kRegCalWords, 2048},
+      {kRegCalShift, 12},
       {kRegMainPos, 2},
       {kRegGateThresh, 4},
       {kRegGateCtrl, 0},
@@ -78,6 +79,48 @@ LQ_TEST(register_reset_values, kBoth) {
     table.push_back({kRegShadowH1, 0});
     table.push_back({kRegActiveH1, 0});
   }
+
+  // Adaptation, timing, monitor and sequencer
+  const std::vector<Expected> control = {
+      {regs::kAdaptCtrl, regs::kAdaptCtrlReset},
+      {regs::kStepAcq, regs::kStepAcqReset},
+      {regs::kStepTrk, regs::kStepTrkReset},
+      {regs::kCommitIntvl, regs::kCommitIntvlReset},
+      {regs::kGatePeriod, regs::kGatePeriodReset},
+      {regs::kGateLength, regs::kGateLengthReset},
+      {regs::kUpdateCount, 0},
+      {regs::kAdaptStatus, 0},
+      {regs::kTimingCtrl, 0},
+      {regs::kTimingGain, regs::kTimingGainReset},
+      {regs::kPhaseStep, regs::kPhaseStepReset},
+      {regs::kPhaseCode, 64},
+      {regs::kTimingStatus, 0},
+      {regs::kTimingInteg, 0},
+      {regs::kMonCtrl, 0},
+      {regs::kMonWindow, regs::kMonWindowReset},
+      {regs::kMonCount, 0},
+      {regs::kPrbsCtrl, 0},
+      {regs::kPrbsStatus, 0},
+      {regs::kPrbsErrLo, 0},
+      {regs::kPrbsErrHi, 0},
+      {regs::kSeqCtrl, 0},
+      {regs::kSeqState, 0},
+      {regs::kSeqLenOffset, regs::kSeqLenReset[0]},
+      {regs::kSeqLenTiming, regs::kSeqLenReset[1]},
+      {regs::kSeqLenFfe, regs::kSeqLenReset[2]},
+  };
+  table.insert(table.end(), control.begin(), control.end());
+  if (bench.dfe) table.push_back({regs::kSeqLenDfe, regs::kSeqLenReset[3]});
+  for (int s = 0; s < 4; ++s) {
+    uint32_t level = static_cast<uint32_t>(regs::kLevelInitReset[s]);
+    table.push_back({regs::kLevelInit0 + 4u * s, level});
+    table.push_back({regs::kLevel0 + 4u * s, level});
+    table.push_back({regs::kErrPow0Lo + 8u * s, 0});
+    table.push_back({regs::kErrPow0Lo + 8u * s + 4, 0});
+    table.push_back({regs::kErrCnt0 + 4u * s, 0});
+  }
+  for (int b = 0; b < regs::kHistBins; ++b) table.push_back({regs::kHist0 + 4u * b, 0});
+
   for (const Expected& entry : table) {
     bool err = false;
     uint32_t value = bench.read(entry.addr, &err);
@@ -91,7 +134,7 @@ LQ_TEST(register_reset_values, kBoth) {
 LQ_TEST(register_access, kBoth) {
   start(bench);
   const std::vector<Field> fields = {
-      {kRegIrqEnable,        0x0F,       0},
+      {kRegIrqEnable,        0x7F,       0},
       {kRegLosLevel,         0x3F,       0},
       {kRegLosWindow,        0xFFFF,     0},
       {kRegLosOn,            0xFFFFFF,   0},
@@ -135,14 +178,18 @@ LQ_TEST(register_access, kBoth) {
   bench.write_ok(kRegCalShift, 14);
   bench.expect(bench.write(kRegCalShift, 15), "CAL_SHIFT 15 accepted");
   bench.expect(bench.read_ok(kRegCalShift) == 14, "refused CAL_SHIFT write took effect");
-  bench.expect(bench.write(kRegCmd, 0x10), "CMD bit 4 accepted");
+  bench.expect(bench.write(kRegCmd, 0x40), "CMD bit 6 accepted");
   bench.expect(bench.write(kRegCmd, 0x80000001u), "CMD bit 31 with COMMIT accepted");
   bench.expect(bench.read_ok(kRegCommitCount) == 0, "refused CMD write committed");
 
   // Read-only registers keep their values
   const uint32_t read_only[] = {kRegId,          kRegConfig,      kRegStatus,
                                 kRegSatCount,    kRegActiveC0,    kRegActiveT0,
-                                kRegActiveGated, kRegShadowGated, kRegCommitCount};
+                                kRegActiveGated, kRegShadowGated, kRegCommitCount,
+                                regs::kLevel0,   regs::kUpdateCount, regs::kAdaptStatus,
+                                regs::kTimingInteg, regs::kErrPow0Lo, regs::kErrCnt0,
+                                regs::kMonCount, regs::kPrbsStatus, regs::kPrbsErrHi,
+                                regs::kSeqState, regs::kHist0};
   for (uint32_t addr : read_only) {
     uint32_t before = bench.read_ok(addr);
     bench.expect(bench.write(addr, ~before), "write to read-only 0x%03X accepted", addr);
@@ -159,13 +206,15 @@ LQ_TEST(register_access, kBoth) {
       bench.expect(bench.write(addr, 0), "write to unmapped 0x%03X accepted", addr);
     }
   }
-  int expected_mapped = 4 + 3 + 4 + 7 + 15 + 3 + 6 + 15 + 3 + 3 + (bench.dfe ? 2 : 0);
+  // Adaptation 16, timing 6, monitor 19, sequencer 5, histogram 64
+  int expected_mapped = 4 + 3 + 4 + 7 + 15 + 3 + 6 + 15 + 3 + 3 + (bench.dfe ? 2 : 0) + 16 + 6 +
+                        19 + 5 + 64 + (bench.dfe ? 1 : 0);
   bench.expect(mapped == expected_mapped, "%d mapped addresses, expected %d", mapped,
                expected_mapped);
-  for (uint32_t addr : {0x200u, 0x238u, 0x280u, 0x28Cu, 0x300u, 0x340u, 0x380u, 0x400u, 0x4FCu}) {
+  if (!bench.dfe) {
     bool err = false;
-    bench.read(addr, &err);
-    bench.expect(err, "not-yet-built address 0x%03X read without pslverr", addr);
+    bench.read(regs::kSeqLenDfe, &err);
+    bench.expect(err, "SEQ_LEN_DFE readable in lq_eq_ffe");
   }
   if (!bench.dfe) {
     bool err = false;

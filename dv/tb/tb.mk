@@ -11,6 +11,7 @@ TB_SEEDS    ?= 1 2
 TB_JOBS     ?= 3
 TB_OPT      ?= -O1
 TB_TIMEOUT  ?= 600
+TB_RUN_JOBS ?= 8
 TB_CXX      ?= g++
 TB_ROOT     := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 
@@ -18,9 +19,14 @@ TB_VFLAGS   := --cc --prefix Vtop --assert --x-initial unique --x-assign unique 
                -Wno-fatal -Wno-lint -Wno-style -Irtl/include
 TB_MKFLAGS  := OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT) OPT_GLOBAL=$(TB_OPT) VM_PARALLEL_BUILDS=1
 TB_CXXFLAGS := $(TB_OPT) -std=c++17 -Wall -Wno-unused-parameter -faligned-new \
-               -I$(TB_SRC) -Idv/model -isystem $(TB_ROOT)/include -isystem $(TB_ROOT)/include/vltstd
-TB_TESTS    := lq_main lq_bench lq_checker lq_tests_datapath lq_tests_control
-TB_HEADERS  := $(wildcard $(TB_SRC)/*.h) dv/model/lq_model.h
+               -I$(TB_SRC) -Idv/model -Idv/channel -isystem $(TB_ROOT)/include \
+               -isystem $(TB_ROOT)/include/vltstd
+TB_TESTS    := lq_main lq_bench lq_checker lq_tests_datapath lq_tests_control lq_tests_regs \
+               lq_tests_adapt lq_tests_timing lq_tests_monitor lq_tests_seq
+TB_MODEL    := $(basename $(notdir $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))))
+TB_CHANNEL  := lq_channel
+TB_LIBS     := $(TB_TESTS) $(TB_MODEL) $(TB_CHANNEL)
+TB_HEADERS  := $(wildcard $(TB_SRC)/*.h dv/model/*.h) dv/channel/lq_channel.h
 TB_RTL      := $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv) rtl/lq_sva.f
 
 .PHONY: tb_build tb_test tb_model_test
@@ -41,13 +47,16 @@ $(TB_DIR)/$(1)/libVtop.a: $(TB_DIR)/$(1)/Vtop.mk
 $(TB_DIR)/$(1)/%.o: $(TB_SRC)/%.cpp $(TB_HEADERS) $(TB_DIR)/$(1)/Vtop.mk
 	$(TB_CXX) $(TB_CXXFLAGS) -I$(TB_DIR)/$(1) -DLQ_LANES=$(3) -DLQ_DFE=$(4) -c $$< -o $$@
 
-$(TB_DIR)/$(1)/lq_model.o: dv/model/lq_model.cpp dv/model/lq_model.h
+$(TB_DIR)/$(1)/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
 	@mkdir -p $(TB_DIR)/$(1)
 	$(TB_CXX) $(TB_CXXFLAGS) -c $$< -o $$@
 
-$(TB_DIR)/$(1)/lq_tb: $(addprefix $(TB_DIR)/$(1)/,$(addsuffix .o,$(TB_TESTS)) lq_model.o) \
-    $(TB_DIR)/$(1)/libVtop.a
-	$(TB_CXX) -o $$@ $(addprefix $(TB_DIR)/$(1)/,$(addsuffix .o,$(TB_TESTS)) lq_model.o) \
+$(TB_DIR)/$(1)/%.o: dv/channel/%.cpp dv/channel/lq_channel.h
+	@mkdir -p $(TB_DIR)/$(1)
+	$(TB_CXX) $(TB_CXXFLAGS) -O2 -c $$< -o $$@
+
+$(TB_DIR)/$(1)/lq_tb: $(addprefix $(TB_DIR)/$(1)/,$(addsuffix .o,$(TB_LIBS))) $(TB_DIR)/$(1)/libVtop.a
+	$(TB_CXX) -o $$@ $(addprefix $(TB_DIR)/$(1)/,$(addsuffix .o,$(TB_LIBS))) \
 	  $(TB_DIR)/$(1)/libVtop.a $(TB_DIR)/$(1)/libverilated.a -pthread
 endef
 
@@ -79,7 +88,8 @@ tb_test:
 	    failed=$$((failed + 1)); continue; fi; \
 	  for seed in $(TB_SEEDS); do \
 	    log=$(TB_DIR)/$$config/tb_test_seed$$seed.log; \
-	    $(TB_DIR)/$$config/lq_tb --seed $$seed --timeout $(TB_TIMEOUT) > $$log 2>&1; \
+	    $(TB_DIR)/$$config/lq_tb --seed $$seed --timeout $(TB_TIMEOUT) --jobs $(TB_RUN_JOBS) \
+	      > $$log 2>&1; \
 	    grep -E "^(PASS|FAIL|RESULT|  )" $$log | grep -v "checker reports at the first"; \
 	    line=$$(grep -E "^[0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
 	    if [ -z "$$line" ]; then echo "FAIL $$config seed $$seed: no summary line"; \
@@ -92,9 +102,11 @@ tb_test:
 	test $$failed -eq 0
 
 # Model alone, no RTL needed
-$(TB_DIR)/model/lq_model_test: dv/model/lq_model_test.cpp dv/model/lq_model.cpp dv/model/lq_model.h
+TB_MODEL_SRC := $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))
+
+$(TB_DIR)/model/lq_model_test: dv/model/lq_model_test.cpp $(TB_MODEL_SRC) $(wildcard dv/model/*.h)
 	@mkdir -p $(TB_DIR)/model
-	$(TB_CXX) $(TB_OPT) -std=c++17 -Wall -Idv/model -o $@ dv/model/lq_model_test.cpp dv/model/lq_model.cpp
+	$(TB_CXX) $(TB_OPT) -std=c++17 -Wall -Idv/model -o $@ dv/model/lq_model_test.cpp $(TB_MODEL_SRC)
 
 tb_model_test: $(TB_DIR)/model/lq_model_test
 	$(TB_DIR)/model/lq_model_test
