@@ -67,6 +67,7 @@ include dv/unit/ffe/ffe.mk
 include dv/unit/dfe/dfe.mk
 include dv/unit/adapt/adapt.mk
 include dv/tb/tb.mk
+include dv/coverage/coverage.mk
 include dv/formal/dfe/formal.mk
 include dv/formal/coef/formal.mk
 include dv/channel/channel.mk

@@ -13,6 +13,13 @@
 #include <vector>
 
 #include "verilated.h"
+#ifdef LQ_COVERAGE
+#include <unistd.h>
+
+#include <cstdlib>
+
+#include "verilated_cov.h"
+#endif
 
 // ----------------------------------------------------------------------------
 // Port snapshot of one cycle
@@ -87,7 +94,18 @@ class LqHarness {
     top_->eval();
   }
 
-  ~LqHarness() { top_->final(); }
+  ~LqHarness() {
+    top_->final();
+#ifdef LQ_COVERAGE
+    // One file per harness, because every test runs in a process of its own
+    static int written = 0;
+    if (const char* folder = std::getenv("LQ_COVERAGE_DIR")) {
+      std::string path = std::string(folder) + "/" + std::to_string(getpid()) + "_" +
+                         std::to_string(written++) + ".dat";
+      context_->coveragep()->write(path.c_str());
+    }
+#endif
+  }
 
   // Hooks, each optional
   void set_source(AdcSource source) { source_ = std::move(source); }

@@ -32,12 +32,12 @@ TB_RTL      := $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv) rtl/lq_sva.f
 .PHONY: tb_build tb_test tb_model_test
 
 # ----------------------------------------------------------------------------
-# One configuration: name, top, lanes, DFE
+# One configuration: name, top, lanes, DFE, extra Verilator flags and defines
 # ----------------------------------------------------------------------------
 define TB_CONFIG_RULE
 $(TB_DIR)/$(1)/Vtop.mk: $(TB_RTL) rtl/$(2).f
 	@mkdir -p $(TB_DIR)/$(1)
-	$(VERILATOR) $(TB_VFLAGS) -f rtl/$(2).f -f rtl/lq_sva.f --top-module $(2) -GLANES=$(3) \
+	$(VERILATOR) $(TB_VFLAGS) $(5) -f rtl/$(2).f -f rtl/lq_sva.f --top-module $(2) -GLANES=$(3) \
 	  -Mdir $(TB_DIR)/$(1) > $(TB_DIR)/$(1)/verilate.log 2>&1 || (tail -n 20 $(TB_DIR)/$(1)/verilate.log; exit 1)
 
 $(TB_DIR)/$(1)/libVtop.a: $(TB_DIR)/$(1)/Vtop.mk
@@ -45,7 +45,7 @@ $(TB_DIR)/$(1)/libVtop.a: $(TB_DIR)/$(1)/Vtop.mk
 	  > $(TB_DIR)/$(1)/compile.log 2>&1 || (tail -n 20 $(TB_DIR)/$(1)/compile.log; exit 1)
 
 $(TB_DIR)/$(1)/%.o: $(TB_SRC)/%.cpp $(TB_HEADERS) $(TB_DIR)/$(1)/Vtop.mk
-	$(TB_CXX) $(TB_CXXFLAGS) -I$(TB_DIR)/$(1) -DLQ_LANES=$(3) -DLQ_DFE=$(4) -c $$< -o $$@
+	$(TB_CXX) $(TB_CXXFLAGS) $(6) -I$(TB_DIR)/$(1) -DLQ_LANES=$(3) -DLQ_DFE=$(4) -c $$< -o $$@
 
 $(TB_DIR)/$(1)/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
 	@mkdir -p $(TB_DIR)/$(1)

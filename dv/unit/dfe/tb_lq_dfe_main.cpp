@@ -44,6 +44,9 @@ int main(int argc, char** argv) {
     std::printf("%d assertion failures\n", context->errorCount());
     tb_failed += context->errorCount();
   }
-  std::printf("%d passed, %d failed\n", tb_passed, tb_failed);
-  return (tb_failed == 0) ? 0 : 1;
+  // The run is one test; its word comparisons are reported apart
+  std::printf("checks: %d words compared, %d mismatches or failures\n", tb_passed, tb_failed);
+  bool ok = (tb_failed == 0);
+  std::printf("%d passed, %d failed\n", ok ? 1 : 0, ok ? 0 : 1);
+  return ok ? 0 : 1;
 }
