@@ -49,7 +49,7 @@ test-alt:
 	    echo "FAIL poppy $$config: build (see $$log)"; fail=$$((fail + 1)); continue; \
 	  fi; \
 	  run=$(ALT_DIR)/$$config.run.log; \
-	  $(ALT_DIR)/tb/$$config/lq_tb --seed $(ALT_SEED) >$$run 2>&1; \
+	  $(ALT_DIR)/tb/$$config/lq_tb --seed $(ALT_SEED) --jobs $(TB_RUN_JOBS) >$$run 2>&1; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$run | tail -n 1); \
 	  if [ -n "$$line" ] && echo "$$line" | grep -q ', 0 failed$$'; then \
 	    echo "PASS poppy $$config ($$line)"; pass=$$((pass + 1)); \
