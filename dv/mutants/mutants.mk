@@ -29,11 +29,11 @@ mut_dfe:
 mut_top_ffe_build:
 	@$(MAKE) --no-print-directory tb_build TB_CONFIGS=ffe20
 mut_top_ffe:
-	@$(MAKE) --no-print-directory tb_test TB_CONFIGS=ffe20 TB_SEEDS=1
+	@$(MAKE) --no-print-directory tb_test TB_CONFIGS=ffe20 TB_SEEDS=1 TB_RUN_ARGS=--stop-on-fail
 mut_top_build:
 	@$(MAKE) --no-print-directory tb_build TB_CONFIGS="ffe20 dfe20"
 mut_top:
-	@$(MAKE) --no-print-directory tb_test TB_CONFIGS="ffe20 dfe20" TB_SEEDS=1
+	@$(MAKE) --no-print-directory tb_test TB_CONFIGS="ffe20 dfe20" TB_SEEDS=1 TB_RUN_ARGS=--stop-on-fail
 
 # Second draw, over the units added after the first one
 MUTANT_SEED_2  ?= lorca-eq-2

@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <chrono>
+#include <csignal>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -90,6 +91,7 @@ int main(int argc, char** argv) {
   const char* only = nullptr;
   int timeout = 600;
   int jobs = 1;
+  bool stop_on_fail = false;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc)
       seed = static_cast<uint32_t>(std::strtoul(argv[++i], nullptr, 0));
@@ -99,13 +101,16 @@ int main(int argc, char** argv) {
       timeout = std::atoi(argv[++i]);
     else if (!std::strcmp(argv[i], "--jobs") && i + 1 < argc)
       jobs = std::max(1, std::atoi(argv[++i]));
+    else if (!std::strcmp(argv[i], "--stop-on-fail"))
+      stop_on_fail = true;
     else if (!std::strcmp(argv[i], "--list")) {
       for (const LqTest& test : lq_tests())
         if (lq_in_scope(test)) std::printf("%s\n", test.name);
       return 0;
     } else {
       std::fprintf(stderr,
-                   "usage: %s [--seed N] [--test NAME] [--timeout S] [--jobs N] [--list]\n",
+                   "usage: %s [--seed N] [--test NAME] [--timeout S] [--jobs N] "
+                   "[--stop-on-fail] [--list]\n",
                    argv[0]);
       return 2;
     }
@@ -147,6 +152,16 @@ int main(int argc, char** argv) {
         job.seconds =
             std::chrono::duration<double>(std::chrono::steady_clock::now() - job.start).count();
         --running;
+        if (stop_on_fail && !(WIFEXITED(status) && WEXITSTATUS(status) == 0)) {
+          // A fault run only needs one failing test, so the rest are not run
+          std::printf("FAIL %s %s: stopped at the first failure\n", config_name(), job.test->name);
+          for (Job& other : queue)
+            if (other.running) kill(other.pid, SIGKILL);
+          while (waitpid(-1, nullptr, 0) > 0) {
+          }
+          std::printf("%d passed, %d failed\n", passed, failed + 1);
+          return 1;
+        }
       }
     while (printed < queue.size() && queue[printed].done) {
       if (report(queue[printed], seed))

@@ -12,6 +12,7 @@ TB_JOBS     ?= 3
 TB_OPT      ?= -O1
 TB_TIMEOUT  ?= 600
 TB_RUN_JOBS ?= 8
+TB_RUN_ARGS ?=
 TB_CXX      ?= g++
 TB_ROOT     := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 
@@ -89,7 +90,7 @@ tb_test:
 	  for seed in $(TB_SEEDS); do \
 	    log=$(TB_DIR)/$$config/tb_test_seed$$seed.log; \
 	    $(TB_DIR)/$$config/lq_tb --seed $$seed --timeout $(TB_TIMEOUT) --jobs $(TB_RUN_JOBS) \
-	      > $$log 2>&1; \
+	      $(TB_RUN_ARGS) > $$log 2>&1; \
 	    grep -E "^(PASS|FAIL|RESULT|  )" $$log | grep -v "checker reports at the first"; \
 	    line=$$(grep -E "^[0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
 	    if [ -z "$$line" ]; then echo "FAIL $$config seed $$seed: no summary line"; \
