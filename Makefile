@@ -71,6 +71,7 @@ include dv/coverage/coverage.mk
 include dv/formal/dfe/formal.mk
 include dv/formal/coef/formal.mk
 include dv/channel/channel.mk
+include dv/perf/perf.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
 include tools/synth.mk

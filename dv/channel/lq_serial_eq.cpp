@@ -46,6 +46,11 @@ int slice(double y, const double* thresholds) {
 }
 
 SerialResult run_serial(const double* x, const uint8_t* symbols, int64_t count, const SerialSettings& settings) {
+  return run_serial(x, symbols, count, settings, SerialObserver());
+}
+
+SerialResult run_serial(const double* x, const uint8_t* symbols, int64_t count, const SerialSettings& settings,
+                        const SerialObserver& observer) {
   SerialResult result;
   const int main = settings.main_pos;
 
@@ -56,11 +61,15 @@ SerialResult run_serial(const double* x, const uint8_t* symbols, int64_t count, 
   power = probe ? power / probe : 1.0;
 
   // Cold start
-  double c[kTaps] = {};
+  SerialState state;
+  double* c = state.coefs;
+  double* levels = state.levels;
+  double* thresholds = state.thresholds;
   c[main] = 1.0;
-  double h1 = 0.0;
-  double levels[4] = {-48.0, -16.0, 16.0, 48.0};
-  double thresholds[3] = {-32.0, 0.0, 32.0};
+  const double cold_levels[4] = {-48.0, -16.0, 16.0, 48.0};
+  const double cold_thresholds[3] = {-32.0, 0.0, 32.0};
+  for (int s = 0; s < 4; ++s) levels[s] = cold_levels[s];
+  for (int j = 0; j < 3; ++j) thresholds[j] = cold_thresholds[j];
 
   const int64_t first = kTaps - 1;
   const int64_t last = count - 4;
@@ -82,7 +91,7 @@ SerialResult run_serial(const double* x, const uint8_t* symbols, int64_t count, 
     double y = 0.0;
     for (int i = 0; i < kTaps; ++i) y += c[i] * window[-i];
     double feedback = settings.dfe ? kSymbolValue[previous] : 0.0;
-    y -= h1 * feedback;
+    y -= state.h1 * feedback;
 
     int decision = slice(y, thresholds);
     int reference = training ? symbols[k] : decision;
@@ -91,7 +100,7 @@ SerialResult run_serial(const double* x, const uint8_t* symbols, int64_t count, 
     double error = y - levels[reference];
     for (int i = 0; i < kTaps; ++i)
       if (i != main) c[i] -= step_tap * error * window[-i];
-    if (settings.dfe) h1 += step_h1 * error * feedback;
+    if (settings.dfe) state.h1 += step_h1 * error * feedback;
     levels[reference] += step_level * error;
     for (int j = 0; j < 3; ++j) thresholds[j] = 0.5 * (levels[j] + levels[j + 1]);
 
@@ -100,15 +109,41 @@ SerialResult run_serial(const double* x, const uint8_t* symbols, int64_t count, 
       result.errors += decision != symbols[k];
       ++result.measured;
     }
+    if (observer) observer(k, y, decision, state);
     previous = reference;
   }
 
   result.ser = result.measured ? static_cast<double>(result.errors) / result.measured : 1.0;
   result.snr_db = meter.snr_db();
   for (int i = 0; i < kTaps; ++i) result.coefs[i] = c[i];
-  result.h1 = h1;
+  result.h1 = state.h1;
   for (int s = 0; s < 4; ++s) result.levels[s] = levels[s];
   for (int j = 0; j < 3; ++j) result.thresholds[j] = thresholds[j];
+  return result;
+}
+
+// ============================================================================
+// Frozen equalizer
+// ============================================================================
+FrozenResult run_frozen(const double* x, const uint8_t* symbols, int64_t first, int64_t last, int main_pos, bool dfe,
+                        const SerialState& state) {
+  FrozenResult result;
+  SnrMeter meter;
+  int previous = symbols[first - 1];
+  for (int64_t k = first; k < last; ++k) {
+    const double* window = x + k + main_pos;
+    double y = 0.0;
+    for (int i = 0; i < kTaps; ++i) y += state.coefs[i] * window[-i];
+    if (dfe) y -= state.h1 * kSymbolValue[previous];
+
+    int decision = slice(y, state.thresholds);
+    meter.add(y, decision);
+    result.errors += decision != symbols[k];
+    ++result.measured;
+    previous = decision;
+  }
+  result.ser = result.measured ? static_cast<double>(result.errors) / result.measured : 1.0;
+  result.snr_db = meter.snr_db();
   return result;
 }
 

@@ -4,6 +4,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 namespace channel_model {
@@ -52,9 +53,34 @@ struct SerialResult {
   double thresholds[3] = {};
 };
 
+struct SerialState {
+  double coefs[kTaps] = {};
+  double h1 = 0.0;
+  double levels[4] = {};
+  double thresholds[3] = {};
+};
+
+// Sees every equalized symbol, with the state after its update
+using SerialObserver = std::function<void(int64_t symbol, double y, int decision, const SerialState& state)>;
+
 // x[k] is the sample of symbol k at the chosen phase, in ADC LSBs, and
 // symbols[k] its transmitted level index. Output y_k uses x[k+P-i] on tap i.
 SerialResult run_serial(const double* x, const uint8_t* symbols, int64_t count, const SerialSettings& settings);
+SerialResult run_serial(const double* x, const uint8_t* symbols, int64_t count, const SerialSettings& settings,
+                        const SerialObserver& observer);
+
+// ----------------------------------------------------------------------------
+// Frozen state over symbols first to last - 1
+// ----------------------------------------------------------------------------
+struct FrozenResult {
+  int64_t errors = 0;
+  int64_t measured = 0;
+  double ser = 0.0;
+  double snr_db = 0.0;
+};
+
+FrozenResult run_frozen(const double* x, const uint8_t* symbols, int64_t first, int64_t last, int main_pos, bool dfe,
+                        const SerialState& state);
 
 int slice(double y, const double* thresholds);
 

@@ -1,0 +1,89 @@
+# ============================================================================
+# perf.mk : convergence, convergence curve and toggle runs
+# ============================================================================
+
+PERF_DIR      := $(BUILD)/perf
+PERF_SRC      := dv/perf
+PERF_JOBS     ?= 2
+PERF_ARGS     ?=
+PERF_LEVELS   := dv/tests/cases/noise_levels.txt
+PERF_CHANNELS := b2b 500m 2km 3km
+PERF_VARIANTS := ffe dfe
+PERF_MODEL    := $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))
+PERF_CPP      := $(PERF_SRC)/perf_main.cpp $(PERF_SRC)/perf_bench.cpp $(PERF_SRC)/perf_toggle.cpp \
+                 dv/channel/lq_channel.cpp dv/channel/lq_serial_eq.cpp dv/channel/lq_capture.cpp $(PERF_MODEL)
+PERF_HDR      := $(wildcard $(PERF_SRC)/*.h dv/channel/*.h dv/model/*.h) dv/tb/lq_harness.h sw/lq_eq_regs.h
+PERF_INC      := $(foreach dir,$(PERF_SRC) dv/channel dv/model dv/tb sw,-I$(abspath $(dir)))
+PERF_UNITS    := lq_ffe lq_adapt
+
+.PHONY: converge converge20 curve curve20 toggles toggles20 perf_build perf_build20
+
+# ----------------------------------------------------------------------------
+# Builds: variant, lanes, DFE
+# ----------------------------------------------------------------------------
+# The flip-flops of the counted units are listed by synthesis and made
+# readable in the model, so every build can count toggles.
+define PERF_BUILD_RULE
+$(PERF_DIR)/$(1)$(2)/flops.txt: $(PERF_SRC)/list_flops.py $(wildcard rtl/*.v rtl/include/*.vh) rtl/lq_eq_$(1).f
+	@mkdir -p $(PERF_DIR)/$(1)$(2)
+	python3 $(PERF_SRC)/list_flops.py rtl/lq_eq_$(1).f lq_eq_$(1) $(2) $$@.tmp $(PERF_DIR)/$(1)$(2)/flops.vlt \
+	  $(PERF_UNITS) && mv $$@.tmp $$@
+
+$(PERF_DIR)/$(1)$(2)/perf: $(PERF_DIR)/$(1)$(2)/flops.txt $(PERF_CPP) $(PERF_HDR)
+	verilator --cc --exe --build -j 1 -O3 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module lq_eq_$(1) -GLANES=$(2) -Irtl/include -f rtl/lq_eq_$(1).f $(PERF_DIR)/$(1)$(2)/flops.vlt \
+	  --Mdir $(PERF_DIR)/$(1)$(2) -o perf -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	  -CFLAGS "-O2 -std=c++17 $(PERF_INC) -DLQ_PERF_LANES=$(2) -DLQ_PERF_DFE=$(3)" \
+	  $(abspath $(PERF_CPP)) > $(PERF_DIR)/$(1)$(2)/build.log 2>&1 || (tail -20 $(PERF_DIR)/$(1)$(2)/build.log; exit 1)
+endef
+
+$(eval $(call PERF_BUILD_RULE,ffe,160,0))
+$(eval $(call PERF_BUILD_RULE,dfe,160,1))
+$(eval $(call PERF_BUILD_RULE,ffe,20,0))
+$(eval $(call PERF_BUILD_RULE,dfe,20,1))
+
+perf_build: $(PERF_DIR)/ffe160/perf $(PERF_DIR)/dfe160/perf
+perf_build20: $(PERF_DIR)/ffe20/perf $(PERF_DIR)/dfe20/perf
+
+# ----------------------------------------------------------------------------
+# Runs: one job per channel and variant, then one summary
+# ----------------------------------------------------------------------------
+define PERF_JOB_RULE
+perf_job_$(1)_$(2)_$(3)_$(4): $(PERF_DIR)/$(3)$(2)/perf
+	@$(PERF_DIR)/$(3)$(2)/perf $(1) $(PERF_LEVELS) --channel $(4) --flops $(PERF_DIR)/$(3)$(2)/flops.txt \
+	  $(PERF_ARGS) > $(PERF_DIR)/$(1)$(2)/$(3)_$(4).log 2>&1 || true
+endef
+
+# A job that stops without its summary line counts as one failure
+define PERF_MODE_RULE
+$(1):
+	@rm -rf $(PERF_DIR)/$(2)$(3) && mkdir -p $(PERF_DIR)/$(2)$(3)
+	@$(MAKE) --no-print-directory -k -j$(PERF_JOBS) BUILD=$(BUILD) \
+	  $(foreach variant,$(PERF_VARIANTS),$(foreach channel,$(PERF_CHANNELS),perf_job_$(2)_$(3)_$(variant)_$(channel))) \
+	  > $(PERF_DIR)/$(2)$(3)/make.log 2>&1; \
+	passed=0; failed=0; \
+	for variant in $(PERF_VARIANTS); do for channel in $(PERF_CHANNELS); do \
+	  log=$(PERF_DIR)/$(2)$(3)/$$$${variant}_$$$${channel}.log; \
+	  if [ -f $$$$log ]; then grep -v ' passed, .* failed$$$$' $$$$log; fi; \
+	  line=$$$$(grep -s ' passed, .* failed$$$$' $$$$log | tail -1); \
+	  if [ -z "$$$$line" ]; then \
+	    echo "FAIL $(2) $$$$variant $$$$channel stopped without a summary, see $$$$log"; \
+	    failed=$$$$((failed + 1)); \
+	  else \
+	    passed=$$$$((passed + $$$$(echo "$$$$line" | awk '{print $$$$1}'))); \
+	    failed=$$$$((failed + $$$$(echo "$$$$line" | awk '{print $$$$3}'))); \
+	  fi; \
+	done; done; \
+	grep -s -A20 'Error' $(PERF_DIR)/$(2)$(3)/make.log | head -20; \
+	echo "$$$$passed passed, $$$$failed failed"; [ $$$$failed -eq 0 ]
+endef
+
+$(foreach mode,converge curve toggles,$(foreach lanes,160 20,$(foreach variant,$(PERF_VARIANTS), \
+  $(foreach channel,$(PERF_CHANNELS),$(eval $(call PERF_JOB_RULE,$(mode),$(lanes),$(variant),$(channel)))))))
+
+$(eval $(call PERF_MODE_RULE,converge,converge,160))
+$(eval $(call PERF_MODE_RULE,converge20,converge,20))
+$(eval $(call PERF_MODE_RULE,curve,curve,160))
+$(eval $(call PERF_MODE_RULE,curve20,curve,20))
+$(eval $(call PERF_MODE_RULE,toggles,toggles,160))
+$(eval $(call PERF_MODE_RULE,toggles20,toggles,20))
