@@ -308,12 +308,17 @@ gating is left to synthesis.
 - The FFE keeps about 10 register bits per lane (z) plus the 98-bit
   history, because it has no operand or partial-sum registers. Gated taps thus
   reduce the FFE's combinational activity, and its few register bits toggle
-  only with z.
+  only with z. The recoded copies of the active set (2,224 bits at 160
+  lanes) load only when a set is applied.
 - In tracking only every 64th valid word carries adaptation and timing
-  tokens, so the accumulators of both units change on those words only.
+  tokens, so the capture ring, gradients and accumulators of both units
+  change on those words only.
 
-The specification's toggle target (tracking at most 60 % of acquisition in the
-FFE and adaptation units) is not measured yet.
+With these measures the register toggles of the FFE and adaptation in
+tracking are about 53 % of those in acquisition on the same traffic
+(`Results <results.rst>`__, section 5), against the limit of 60 %. Nearly
+all of the tracking activity is the z registers of the FFE, which follow the
+data whatever the number of gated taps.
 
 7. Implementation
 =================
@@ -325,8 +330,9 @@ cycle. The stage starts at registers: the I2 samples and the recoded copies of
 the active set. Each copy drives at most 20 lanes, which keeps the coefficient
 fanout out of the path.
 
-Synthesis runs at LANES = 160. Place and route runs at the reduced size
-LANES = 20 from the same configuration and constraints. Neither has been run
-yet. The design contains no RAM macro and no clock gate cell. The
+Synthesis runs at LANES = 160 (``make synth``) and meets the clock by the
+estimate of the synthesis tool for both variants, with the capture ring built
+from registers. Place and route is planned at the reduced size LANES = 20
+from the same configuration and constraints and has not been run. The design contains no RAM macro and no clock gate cell. The
 asynchronous reset is released through ``lq_reset_sync``, the only
 synchronizer.

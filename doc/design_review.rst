@@ -28,8 +28,9 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
        drives the phase code to a rail.
      - The detector works on trimmed ADC samples and final decisions
        (section 8).
-     - No test yet: timing recovery is not built. Planned as a long tracking
-       run in both variants with the phase code held within a bound.
+     - ``timing_track_long``: a tracking run of 2^22 symbols in both
+       variants with the FFE and h1 adapting, the phase code held within its
+       bound. ``timing_lock_*`` on each channel.
    * - R2
      - high
      - Pinning the main tap does not stop phase drift, because the pre- and
@@ -37,15 +38,14 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
        measures.
      - As R1, so the lock point depends on the channel only. The main tap
        stays pinned.
-     - No test yet: timing recovery is not built. Same run as R1 with the
-       FFE adapting.
+     - ``timing_track_long``, as R1.
    * - R3
      - high
      - With four gated taps, tracking keeps about 74 % of the acquisition
        register toggles against the 60 % target.
      - The final adder was moved into the decision stage. This fix is
        superseded by S4.
-     - No test yet: the toggle measurement needs adaptation.
+     - Toggle measurement, ``make toggles`` (`Results <results.rst>`__).
    * - R4
      - medium
      - h1 was switched at D1 but read at D4, so with commits a few words apart
@@ -61,15 +61,16 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
        gated.
      - The soft reset also resets the sequencer and reruns bring-up. Gating
        needs a completed acquisition step since the last cold start.
-     - No test yet: the sequencer is not built. The soft reset of the built
-       units is covered by ``soft_reset_traffic``.
+     - ``seq_soft_reset_track``: soft reset in tracking, bring-up from cold
+       and gating held until a new acquisition commit.
    * - R6
      - high
      - Loss of signal during offset calibration restarted bring-up at timing
        acquisition, so the trims were never calibrated.
      - Restart at the earliest step not completed since the last cold start,
        never later than timing acquisition.
-     - No test yet: the sequencer is not built.
+     - ``seq_los_each_step``: loss of signal in every step and the restart
+       step checked.
    * - R7
      - medium
      - An APB access between the release of ``rst_n`` and the synchronized
@@ -83,8 +84,8 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
        flow's memory limit of 4,096 bits.
      - The ring is built from registers written one slot per update, never
        inferred as a memory, and counted in the area budget.
-     - No test yet: adaptation is not built. Checked later in the synthesis
-       cell report.
+     - Synthesis cell report, ``make synth`` (no memory inferred), and the
+       ring assertions of the adaptation checker.
    * - R9
      - medium
      - At 20 lanes the block is still about 65,000 to 85,000 cells, because
@@ -97,8 +98,8 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
        6 fractional coefficient bits cost up to 0.26 dB.
      - 7 fractional bits (unity 128).
      - Fixed-coefficient channel runs, ``make channels``
-       (`Channel model <channel.rst>`__). The convergence runs need
-       adaptation.
+       (`Channel model <channel.rst>`__), and the convergence runs,
+       ``make converge`` (`Results <results.rst>`__).
    * - R11
      - medium
      - The latency was counted one cycle short, because the last P symbols of
@@ -110,16 +111,17 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
      - high
      - A tap gated in tracking never adapts again, so a slowly drifting
        channel degrades the link without loss of signal.
-     - Specified: in tracking, gated taps are un-gated for ``GATE_LENGTH``
+     - Built: in tracking, gated taps are released for ``GATE_LENGTH``
        updates every ``GATE_PERIOD`` commits and evaluated again.
-     - No test yet: adaptation is not built.
+     - ``adapt_gate_release``: a channel changed in tracking, and a gated
+       tap returns.
    * - S2
      - medium
      - The next adaptation commit overwrote coefficients written by software,
        because the accumulators still held the cold start.
-     - Specified: every software write to a shadow field also loads the
+     - Built: every software write to a shadow field also loads the
        matching accumulator, with the value in its top bits and zeros below.
-     - No test yet: adaptation is not built.
+     - ``adapt_software_resume``.
    * - S3
      - high
      - A software commit during loss of signal was accepted but never
@@ -138,5 +140,97 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
        0 by AND gates ahead of the trees, and the tree is one stage ending in
        the 10-bit z register, so the FFE keeps about 10 register bits a lane
        and the 98-bit history.
-     - FFE unit testbench, gating scenario (gated operands stay at 0). No
-       toggle measurement yet: it needs adaptation.
+     - FFE unit testbench, gating scenario (gated operands stay at 0), and
+       the toggle measurement, ``make toggles``.
+
+2. Review of adaptation, timing recovery, monitor and sequencer
+===============================================================
+
+The interface specification of the adaptation, timing recovery, monitor
+and sequencer units was given, with the requirements and the architecture,
+to a reviewer who had no part in it. The reviewer worked cases through it
+cycle by cycle and recomputed the loop and convergence budgets with small
+numerical models. The following table gives the faults found and their
+fixes, all now in the `Interface <interface.rst>`__.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 33 22
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - T1
+     - high
+     - The integral added ted >>> KI, which rounds toward minus infinity. At
+       KI = 12 the increment was only ever -1 or 0, so in tracking the
+       integral fell without bound and walked the code to rail 0.
+     - The integral holds the unshifted sum of ted, and KI shifts it on use
+       (section 8.2).
+     - ``timing_track_long``, ``timing_lock_*``.
+   * - T2
+     - high
+     - The reset gains gave a damping of 0.03 to 0.09, so acquisition rang
+       for longer than the TIMING step.
+     - Reset gains KP 2 and KI 12 in acquisition, KP 3 and KI 14 in
+       tracking, and the stable range stated.
+     - ``timing_lock_reset_gains``, ``timing_phy_delay`` (PHY delay 0 to 8).
+   * - T3
+     - high
+     - The sign-based offset calibration estimated the median, which on PAM4
+       traffic lies anywhere between the inner levels, so the trims
+       random-walked by about 2.7 LSB.
+     - The engine estimates the mean over blocks of 2^CAL_SHIFT samples per
+       sub-ADC (section 6.5). Reset CAL_SHIFT 12, CAL_WORDS 2048.
+     - ``calibration``, ``calibration_zero_samples``.
+   * - T4
+     - high
+     - After reset the sequencer started calibration while frozen by loss of
+       signal and a second one on restart, so TRACK came after 2^21 symbols.
+     - No calibration starts and no step ends while ``los`` is 1. Shorter
+       reset calibration.
+     - ``seq_auto_start``, ``seq_los_each_step``, ``make converge``.
+   * - T5
+     - medium
+     - h1 adapted about 15 times slower than the FFE taps at equal steps,
+       because its regressor is a symbol amplitude, not a sample.
+     - Reset h1 steps 7 in acquisition and 5 in tracking.
+     - ``make converge``.
+   * - T6
+     - medium
+     - With a signal more than about 5.5 dB below the default level scale,
+       levels and thresholds lock in a two-level fixed point.
+     - None in the design. The supported range is stated in `Known issues
+       <known_issues.rst>`__, and software sets ``LEVEL_INITs`` and
+       ``THRESH_INITj`` for other swings.
+     - Not tested.
+   * - T7
+     - medium
+     - Counters compared for equality never fired after a register was
+       lowered below their running count.
+     - Every counter is compared as "or above".
+     - Unit testbench of adaptation, random register changes.
+   * - T8
+     - medium
+     - A step limit of 0 wound up the integral, which then slewed the code to
+       a rail when the limit was raised.
+     - The integral holds whenever ted points beyond a limit met in the
+       update, at a rail or at the step limit.
+     - ``timing_rail``.
+   * - T9
+     - low
+     - Error-power words read across a window end are torn.
+     - A read sequence bracketed by ``MON_COUNT`` is specified.
+     - ``monitor_errpow_hist``.
+
+The reviewer also listed nine places where two careful engineers would
+build different hardware. Each now has one reading in the specification:
+loss of signal wins over a step that ends in the same cycle, no calibration
+starts while frozen, a window is copied even if ``MON_CTRL.EN`` falls before
+the copy, ``PRBS_CTRL.EN`` acts in the output cycle, a shadow write is
+accepted in the first cycle with ``STATUS.PENDING`` at 0, the 32-bit counts
+wrap, ``PHASE_RAIL`` is set on every update held at a rail, only tokens
+applied while ``RELEASE`` is 1 count toward ``GATE_LENGTH``, and
+``GATE_CLEAR`` wins over an adaptation commit in the same cycle.

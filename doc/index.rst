@@ -6,8 +6,10 @@ Lorca-EQ is a parallel PAM4 receive equalizer for one 53.125 GBd IM/DD
 optical lane. It takes 160 seven-bit ADC samples per clock at 332.03 MHz and
 returns 160 Gray-coded PAM4 symbols per clock. ``lq_eq_ffe`` contains a 15-tap
 feed-forward equalizer and a slicer, and ``lq_eq_dfe`` adds a one-tap
-look-ahead decision-feedback equalizer. Both are written in Verilog-2005 from
-one source and have an APB3 register port.
+look-ahead decision-feedback equalizer. Both adapt every tap and slicer level
+by sign-error LMS, recover timing, monitor the equalized signal and bring
+themselves up from cold. They are written in Verilog-2005 from one source and
+have an APB3 register port.
 
 1. Documents
 ============
@@ -23,9 +25,12 @@ Document                                Contents
                                         register map and behaviour
 `Channel model <channel.rst>`__         channel and PHY model, serial equalizer,
                                         fixed-coefficient runs
+`Results <results.rst>`__               convergence, convergence curve and
+                                        register toggles of the block
 `Verification <verification.rst>`__     models, harness, tests, proof
 `Design review <design_review.rst>`__   review findings and their coverage
-`Known issues <known_issues.rst>`__     features not built yet, open failures
+`Known issues <known_issues.rst>`__     checks not run, open failures,
+                                        limitations
 ======================================  ============================================
 
 2. Reference

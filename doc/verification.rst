@@ -114,13 +114,29 @@ Checker                 Bound to            Checks
                                             calibration run control
 ``lq_dfe_sva``          ``lq_dfe``          decisions and carry against the serial
                                             recursion, as in the proof
+``lq_adapt_sva``        ``lq_adapt``        every ring slot read once or discarded,
+                                            tracking cadence, pinned main tap,
+                                            commit spacing, no commit while halted
+``lq_timing_sva``       ``lq_timing``       code steps within ``PHASE_STEP``, no
+                                            wrap, held while halted, sticky rails
+``lq_seq_sva``          ``lq_seq``          legal step changes, freeze only after
+                                            ``los``, ``DONE`` bits only on completion
+``lq_monitor_sva``      ``lq_monitor``      lane returns with its word, window
+                                            limits, copies only at a window end,
+                                            independent PRBS count and lock
+``lq_core_sva``         ``lq_core``         no commit request, code change or
+                                            accepted shadow write against the run
+                                            and halt controls
 ======================  ==================  ========================================
 
 5. Unit testbenches and proof
 =============================
 
-The FFE and the DFE have unit testbenches of their own, because they are the
-hardest units. Each compares the unit with an independent computation written
+The FFE, the DFE and adaptation have unit testbenches of their own, because
+they are the hardest units. The adaptation testbench (``dv/unit/adapt``)
+drives ``lq_adapt`` at its ports and compares every output cycle by cycle
+with the adaptation part of the model, at 160 and 20 lanes in both
+variants, with random controls, software writes and commit responses. Each compares the unit with an independent computation written
 in the testbench, at 160 and 20 lanes (and 8 for the DFE), with random data,
 valid gaps and reset under traffic. The FFE testbench adds full-scale samples
 with extreme coefficients, so that both the sum and z saturate, random gate
@@ -134,6 +150,17 @@ thresholds and h1 change on every word, with arbitrary valid gaps and reset.
 It is an unbounded proof by k-induction of depth 6, run at 8 and at 20 lanes,
 and a cover task of 16 cycles shows a carry of 3, a carry across a valid gap
 and a carry after a reset under traffic.
+
+A second proof (``dv/formal/coef``) shows for ``lq_coef`` with free inputs
+that every accepted commit is counted once, that an applied set equals the
+shadow set evaluated at its acceptance by an independent gate evaluation,
+that the active set changes only on a load and then to the announced next
+set, that the tag is the commit count modulo 4, and that every adjusted
+threshold belongs to its own set. It is an unbounded proof by k-induction of
+depth 4 with lemmas on the pending set, and a cover task of 12 cycles shows
+an adaptation commit accepted in the cycle a pending one is applied and one
+dropped while a commit is pending. The same rules are concurrent assertions
+in ``lq_coef_sva``, which run in both simulators.
 
 6. Tests
 ========
@@ -282,8 +309,9 @@ Testbench         Scenarios
 ===============
 
 The following cover points must each be reached by the test named beside
-them. Each named test drives its case directly. They are not measured as
-coverage yet, because the coverage target is not built.
+them. Each named test drives its case directly. They are not written as
+cover properties, so ``make coverage`` does not count them, and a point is
+known to be reached only through the checks of its test.
 
 ==========================================================  ======================================
 Cover point                                                 Reached by
@@ -323,12 +351,15 @@ soft reset in TRACK                                         seq_soft_reset_track
 ``make test`` runs the unit testbenches, the channel model self-check and
 every top-level test on every configuration it applies to. It also runs the
 top-level tests at 20 lanes on the team's second simulator, as described in
-``tools/README.rst``. ``make formal`` runs the proof. ``make
+``tools/README.rst``. ``make formal`` runs both proofs. ``make
 mutants`` applies each one-line RTL fault of the table in ``dv/mutants`` to a
 copy of the design and runs the test named for it, which must fail.
 
 The top-level tests run on two seeds for each configuration. The tests
 marked 20 run at 20 lanes only, and most others run fewer words at 160 lanes,
-where a cycle costs about eight times as much. The toggle measurement, the
-convergence target and the line and branch coverage target are not built yet
-(`Known issues <known_issues.rst>`__).
+where a cycle costs about eight times as much. ``make coverage`` builds both
+variants at 20 lanes with line coverage, runs every top-level test on one
+seed and reports line and branch coverage of the RTL files against 90 %. The
+bound checkers are not counted, and the exclusion table
+``dv/coverage/exclusions.tsv`` is empty. The convergence, curve and toggle
+measurements are separate make targets (`Results <results.rst>`__).
