@@ -176,7 +176,8 @@ fixes, all now in the `Interface <interface.rst>`__.
        for longer than the TIMING step.
      - Reset gains KP 2 and KI 12 in acquisition, KP 3 and KI 14 in
        tracking, and the stable range stated.
-     - ``timing_lock_reset_gains``, ``timing_phy_delay`` (PHY delay 0 to 8).
+     - ``timing_lock_*`` at the reset gains, ``timing_phy_delay`` (PHY delay
+       0 to 8).
    * - T3
      - high
      - The sign-based offset calibration estimated the median, which on PAM4
