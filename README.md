@@ -89,7 +89,29 @@ known issues.
 The following figures were measured on the current RTL. Each row names the
 make target that measured it.
 
-RESULTS_TABLE
+| Result                                                | Target                      | Value                                                              |
+|-------------------------------------------------------|-----------------------------|--------------------------------------------------------------------|
+| Lint, both variants at 160 and 20 lanes               | `make lint`                 | clean (Verilator `-Wall`, slang as Verilog-2005)                   |
+| Top-level tests, 4 builds, seeds 1 and 2              | `make test`                 | 453 passed, 0 failed, model self-check included                    |
+| FFE, DFE and adaptation unit testbenches              | `make test`                 | all pass at 160 and 20 lanes (DFE also at 8)                       |
+| Latency `lq_eq_ffe` with P-symbol tail (limit 10)     | `make test`                 | 6 cycles (5 per word on gapped streams)                            |
+| Latency `lq_eq_dfe` with P-symbol tail (limit 16)     | `make test`                 | 9 cycles (8 per word on gapped streams)                            |
+| DFE prefix against the serial recursion               | `make formal`               | proved by k-induction (depth 6) at 8 and at 20 lanes               |
+| Commit and tag rules of the coefficient sets          | `make formal`               | proved by k-induction (depth 4)                                    |
+| Elaboration: latches, loops, undriven nets            | `make elab`                 | none, both variants at 160 and 20 lanes                            |
+| One-line RTL faults caught by their tests             | `make mutants`              | 35 of 37 killed, 2 waived as equivalent                            |
+| Line and branch coverage of the RTL, 20 lanes         | `make coverage`             | 90.9 % of lines, 90.6 % of branches (limit 90 %)                   |
+| Convergence from cold within 2^21 symbols, 160 lanes  | `make converge`             | 6 of 8 runs meet the target, 3 km misses in both variants          |
+| Convergence from cold within 2^21 symbols, 20 lanes   | `make converge20`           | 8 of 8 runs meet the target                                        |
+| Tracking toggles against acquisition (limit 60 %)     | `make toggles`              | 53.0 % to 53.8 % at 160 lanes, every channel and four gated taps   |
+| Tracking toggles against acquisition, 20 lanes        | `make toggles20`            | 17.8 % to 18.3 %                                                   |
+| Fixed-coefficient SNR loss against serial, 20 lanes   | `make channels`             | 0.02 to 0.15 dB                                                    |
+| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | `lq_eq_ffe` 430,870 cells, `lq_eq_dfe` 489,315 cells, clock met by 15 and 22 ps |
+
+The convergence runs, the curve of SNR against symbols and the toggle runs
+are described with every figure in [doc/results.rst](doc/results.rst). They
+program the settings given there before the cold start. The two 3 km misses
+are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 Timing is the synthesis estimate at the slow corner, before place and route,
 which has not been run ([doc/known_issues.rst](doc/known_issues.rst)).
