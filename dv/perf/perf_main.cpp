@@ -540,6 +540,8 @@ int main(int argc, char** argv) {
   }
 
   Tally tally;
+  int runs_passed = 0;
+  int runs_failed = 0;
   std::vector<NoiseLevel> levels;
   try {
     levels = channel_model::read_noise_levels(options.levels_path);
@@ -560,8 +562,10 @@ int main(int argc, char** argv) {
     if (!level) {
       std::printf("%s %s: no noise level  FAIL\n", params.name.c_str(), kPerfVariant);
       tally.check(false);
+      ++runs_failed;
       continue;
     }
+    const int failed_before = tally.failed;
     try {
       if (options.mode == "converge")
         run_converge(options, params, *level, kBlockSeed + index, tally);
@@ -573,8 +577,11 @@ int main(int argc, char** argv) {
       std::printf("%s %s: stopped, %s  FAIL\n", params.name.c_str(), kPerfVariant, error.what());
       tally.check(false);
     }
+    tally.failed == failed_before ? ++runs_passed : ++runs_failed;
   }
 
-  std::printf("%d passed, %d failed\n", tally.passed, tally.failed);
+  // A channel run is one test; its figures are reported apart as checks
+  std::printf("checks: %d passed, %d failed\n", tally.passed, tally.failed);
+  std::printf("%d passed, %d failed\n", runs_passed, runs_failed);
   return tally.failed ? 1 : 0;
 }

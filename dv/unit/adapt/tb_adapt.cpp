@@ -634,7 +634,9 @@ int Bench::report() {
                 static_cast<unsigned long long>(cover.count));
     ok ? ++passed : ++failed;
   }
-  std::printf("%d passed, %d failed\n", passed, failed);
+  // One run is one test; its output checks and covers are reported apart
+  std::printf("checks: %d passed, %d failed\n", passed, failed);
+  std::printf("%d passed, %d failed\n", failed ? 0 : 1, failed ? 1 : 0);
   return failed ? 1 : 0;
 }
 
