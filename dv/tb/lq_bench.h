@@ -179,3 +179,24 @@ struct LqTestRegistration {
 
 // Result lines printed by a test after its verdict
 void lq_result(const char* format, ...) __attribute__((format(printf, 1, 2)));
+
+// ----------------------------------------------------------------------------
+// Steps shared by every test file
+// ----------------------------------------------------------------------------
+inline void start(LqBench& bench) {
+  bench.hard_reset();
+  bench.read_ok(lq::kRegId);
+}
+
+inline void drain(LqBench& bench) {
+  bench.traffic = false;
+  bench.run(bench.model.latency() + 4);
+}
+
+// A register with the bits that read back what was written and its
+// sign-extended width (0 for unsigned)
+struct Field {
+  uint32_t addr;
+  uint32_t writable;
+  int width;
+};

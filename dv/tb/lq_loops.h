@@ -11,15 +11,9 @@
 
 namespace loops {
 
-inline void start(LqBench& bench) {
-  bench.hard_reset();
-  bench.read_ok(lq::kRegId);
-}
-
-inline void drain(LqBench& bench) {
-  bench.traffic = false;
-  bench.run(bench.model.latency() + 4);
-}
+// start and drain come from lq_bench.h
+using ::drain;
+using ::start;
 
 // Words of a run, a quarter at 160 lanes, where a cycle costs about eight times more
 inline int words_for(const LqBench& bench, int narrow) {

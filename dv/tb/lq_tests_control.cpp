@@ -10,26 +10,6 @@
 
 using namespace lq;
 
-namespace {
-
-void start(LqBench& bench) {
-  bench.hard_reset();
-  bench.read_ok(kRegId);
-}
-
-void drain(LqBench& bench) {
-  bench.traffic = false;
-  bench.run(bench.model.latency() + 4);
-}
-
-struct Field {
-  uint32_t addr;
-  uint32_t writable;  // bits that read back what was written
-  int width;          // sign-extended width, 0 for unsigned
-};
-
-}  // namespace
-
 // ============================================================================
 // Register map
 // ============================================================================

@@ -16,16 +16,6 @@ namespace {
 // Traffic length in cycles, shorter at full size
 int cycles_for(const LqBench& bench, int small) { return bench.lanes >= 160 ? small / 2 : small; }
 
-void start(LqBench& bench) {
-  bench.hard_reset();
-  bench.read_ok(kRegId);
-}
-
-void drain(LqBench& bench) {
-  bench.traffic = false;
-  bench.run(bench.model.latency() + 4);
-}
-
 void set_main_pos(LqBench& bench, int main_pos) {
   bench.write_ok(kRegMainPos, main_pos);
   bench.soft_reset();
