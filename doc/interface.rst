@@ -198,7 +198,7 @@ decided on the state above. The only exceptions are that ``ACTIVE_*`` and
 ``LEVELn`` still read 0 in that cycle (sections 6.1 and 7.6).
 
 While the datapath is in reset, every register that reads datapath state
-(``TRIM*``, ``SAT_COUNT``, ``COMMIT_COUNT``, ``LEVELn``, ``UPDATE_COUNT``,
+(``TRIM*``, ``SAT_COUNT``, ``CAL_AMPL``, ``COMMIT_COUNT``, ``LEVELn``, ``UPDATE_COUNT``,
 ``ADAPT_STATUS``, ``TIMING_STATUS``, ``TIMING_INTEG``, ``ERRPOW*``,
 ``ERRCNT*``, ``MON_COUNT``, ``PRBS_STATUS``, ``PRBS_ERR_*``, ``SEQ_STATE``
 and ``HISTn``) reads 0, and ``PHASE_CODE`` reads 64.
@@ -235,18 +235,19 @@ Address       Name              Access  Fields                         Reset
 ``0x05C``     ``LOS_ON``        RW      [23:0] samples                 LANES x 4
 ``0x060``     ``LOS_OFF``       RW      [23:0] samples                 LANES x 16
 ``0x064``     ``CAL_WORDS``     RW      [23:0] words                   2048
-``0x068``     ``CAL_SHIFT``     RW      [3:0] 0 to 14                  12
+``0x068``     ``CAL_SHIFT``     RW      [3:0] 0 to 14                  14
+``0x06C``     ``CAL_AMPL``      RO      see 5.2                        0
 ``0x100+4i``  ``SHADOW_Ci``     RW      [8:0] signed c_i, i = 0 to 14  128 (i = P), 0
 ``0x140``     ``SHADOW_H1``     RW      [8:0] signed h1 (DFE only)     0
 ``0x144``     ``SHADOW_T0``     RW      [9:0] signed T0                -256
 ``0x148``     ``SHADOW_T1``     RW      [9:0] signed T1                0
 ``0x14C``     ``SHADOW_T2``     RW      [9:0] signed T2                256
 ``0x150``     ``MAIN_POS``      RW      [2:0] P, 1 to 4                2
-``0x154``     ``GATE_THRESH``   RW      [7:0] magnitude                4
-``0x158``     ``GATE_CTRL``     RW      [0] EN                         0
-``0x15C``     ``THRESH_INIT0``  RW      [9:0] signed                   -256
+``0x154``     ``GATE_THRESH``   RW      [7:0] magnitude                2
+``0x158``     ``GATE_CTRL``     RW      [0] EN                         1
+``0x15C``     ``THRESH_INIT0``  RW      [9:0] signed                   -200
 ``0x160``     ``THRESH_INIT1``  RW      [9:0] signed                   0
-``0x164``     ``THRESH_INIT2``  RW      [9:0] signed                   256
+``0x164``     ``THRESH_INIT2``  RW      [9:0] signed                   200
 ``0x180+4i``  ``ACTIVE_Ci``     RO      [8:0] signed c_i, i = 0 to 14  128 (i = P), 0
 ``0x1C0``     ``ACTIVE_H1``     RO      [8:0] signed h1 (DFE only)     0
 ``0x1C4``     ``ACTIVE_T0``     RO      [9:0] signed T0                -256
@@ -255,14 +256,14 @@ Address       Name              Access  Fields                         Reset
 ``0x1D0``     ``ACTIVE_GATED``  RO      [14:0] flag of tap i at bit i  0
 ``0x1D4``     ``SHADOW_GATED``  RO      [14:0] flag of tap i at bit i  0
 ``0x1D8``     ``COMMIT_COUNT``  RO      [31:0] applied commits         0
-``0x200``     ``ADAPT_CTRL``    RW      see 5.2                        ``0x70``
+``0x200``     ``ADAPT_CTRL``    RW      see 5.2                        ``0xF0``
 ``0x204``     ``STEP_ACQ``      RW      see 5.2                        ``0x8873``
 ``0x208``     ``STEP_TRK``      RW      see 5.2                        ``0x6651``
-``0x20C``     ``COMMIT_INTVL``  RW      [15:0] updates per commit      16
-``0x210+4s``  ``LEVEL_INITs``   RW      [9:0] signed L_s, s = 0 to 3   -384, -128,
-                                                                       128, 384
+``0x20C``     ``COMMIT_INTVL``  RW      [15:0] updates per commit      4
+``0x210+4s``  ``LEVEL_INITs``   RW      [9:0] signed L_s, s = 0 to 3   -300, -100,
+                                                                       100, 300
 ``0x220+4s``  ``LEVELs``        RO      [9:0] signed L_s, s = 0 to 3   LEVEL_INITs
-``0x230``     ``GATE_PERIOD``   RW      [15:0] commits                 64
+``0x230``     ``GATE_PERIOD``   RW      [15:0] commits                 256
 ``0x234``     ``GATE_LENGTH``   RW      [15:0] updates                 256
 ``0x238``     ``UPDATE_COUNT``  RO      [31:0] applied updates         0
 ``0x23C``     ``ADAPT_STATUS``  RO      see 5.2                        0
@@ -272,6 +273,7 @@ Address       Name              Access  Fields                         Reset
 ``0x28C``     ``PHASE_CODE``    RW      [6:0] phase code               64
 ``0x290``     ``TIMING_STATUS`` W1C     see 5.2                        0
 ``0x294``     ``TIMING_INTEG``  RO      [31:0] signed integral I       0
+``0x298``     ``TIMING_BIAS``   RW      [11:0] signed detector bias B  see 8.1
 ``0x300``     ``MON_CTRL``      RW      [0] EN                         0
 ``0x304``     ``MON_WINDOW``    RW      [19:0] words, 1 to 2^20 - 1    4096
 ``0x308+8s``  ``ERRPOWs_LO``    RO      [31:0] error power, level s    0
@@ -285,8 +287,8 @@ Address       Name              Access  Fields                         Reset
 ``0x380``     ``SEQ_CTRL``      RW      see 5.2                        0
 ``0x384``     ``SEQ_STATE``     RO      see 5.2                        0
 ``0x388``     ``SEQ_LEN_OFFSET``  RW    [23:0] words                   256
-``0x38C``     ``SEQ_LEN_TIMING``  RW    [23:0] words                   2048
-``0x390``     ``SEQ_LEN_FFE``   RW      [23:0] words                   4096
+``0x38C``     ``SEQ_LEN_TIMING``  RW    [23:0] words                   256
+``0x390``     ``SEQ_LEN_FFE``   RW      [23:0] words                   8192
 ``0x394``     ``SEQ_LEN_DFE``   RW      [23:0] words (DFE only)        2048
 ``0x400+4b``  ``HISTb``         RO      [15:0] bin b, b = 0 to 63      0
 ============  ================  ======  =============================  ==============
@@ -337,6 +339,8 @@ Register         Bits     Field            Meaning
 ``ADAPT_CTRL``   4        FFE              adapt the FFE taps
 ``ADAPT_CTRL``   5        H1               adapt h1 (no effect in ``lq_eq_ffe``)
 ``ADAPT_CTRL``   6        LEVEL            adapt levels and thresholds
+``ADAPT_CTRL``   7        SEED             seed levels and thresholds from
+                                           ``CAL_AMPL`` (section 7.6)
 ``STEP_ACQ``     3:0      FFE              step s_c, acquisition
 ``STEP_ACQ``     7:4      H1               step s_h, acquisition
 ``STEP_ACQ``     11:8     LEVEL            step s_l, acquisition
@@ -352,6 +356,9 @@ Register         Bits     Field            Meaning
 ``TIMING_GAIN``  15:12    KI_TRK           integral shift, tracking
 ``TIMING_STATUS`` 0       RAIL_LOW         code held at 0 (sticky)
 ``TIMING_STATUS`` 1       RAIL_HIGH        code held at 127 (sticky)
+``CAL_AMPL``     8:0      AMPL             mean magnitude of the trimmed
+                                           samples x 4 (section 6.5)
+``CAL_AMPL``     16       VALID            ``AMPL`` holds an estimate
 ``SEQ_CTRL``     0        EN               sequencer drives the modes
 ``SEQ_CTRL``     1        AUTO             start after every datapath reset
 ``SEQ_STATE``    2:0      STEP             0 IDLE, 1 OFFSET, 2 TIMING, 3 FFE,
@@ -442,8 +449,10 @@ word, and the window ends with the first word at which the count is at least
 window at the next valid word. A write of ``LOS_LEVEL`` in access cycle c
 applies to words on the port from cycle c + 2 on, and words on the port from
 c - 4 to c + 1 may be judged with either value. ``LOS_ON`` and ``LOS_OFF``
-are read at the end of each window, and a window whose last word is on the
-port within four cycles of the write may use either value.
+are taken as held in cycle t + 3, where t is the port cycle of the window's
+last word. A write in access cycle c therefore applies to every window whose
+last word is on the port in cycle c - 2 or later, and the earlier windows use
+the previous value.
 
 6.5 Offset calibration and trims
 --------------------------------
@@ -455,22 +464,36 @@ estimates the mean of each sub-ADC, because the median of PAM4 traffic can
 lie anywhere between the two inner levels. For sub-ADC k it clears a signed
 accumulator a_k and a sample count n_k at the start, and adds every trimmed
 sample x of that sub-ADC to a_k and one to n_k. At the end of each valid word
-after which n_k is 2^CAL_SHIFT or more, trim k changes by
-floor((a_k + 2^(CAL_SHIFT - 1)) / 2^CAL_SHIFT), saturating at -64 and 63,
-and a_k and n_k are cleared. The samples of a word arrive together, so a
+after which n_k is 2^CAL_SHIFT or more, trim k changes by d_k, saturating at
+-64 and 63, and a_k and n_k are cleared. d_k is 0 when
+-2^CAL_SHIFT < a_k < 2^CAL_SHIFT, and floor((a_k + 2^(CAL_SHIFT - 1)) /
+2^CAL_SHIFT) otherwise. The dead band of one LSB keeps the trim of a sub-ADC
+without offset at 0 in the presence of estimation noise, and a residual offset
+below one LSB is left alone. The samples of a word arrive together, so a
 block can hold up to ceil(LANES / 16) - 1 samples more than 2^CAL_SHIFT,
 which makes a correction slightly larger than the mean without stopping
 convergence. At the end ``CAL_BUSY`` falls, and ``CAL_DONE`` reads 1 from
 the cycle after. With ``CAL_WORDS`` of 0 the engine ends at once and changes
 no trim.
 
-The rms error of one correction is the rms of the samples divided by
-2^(CAL_SHIFT / 2), about 0.6 LSB for PAM4 traffic at full swing with the
-reset value of 12. A run must contain at least a few blocks, which at 160
-lanes (10 samples per sub-ADC per word) is about 410 words each. The number
+The rms error of one block mean is the rms of the samples divided by
+2^(CAL_SHIFT / 2), about 0.3 LSB for PAM4 traffic at full swing with the
+reset value of 14. At 160 lanes (10 samples per sub-ADC per word) a block of
+2^14 samples takes about 1,640 words, so a run of the reset ``CAL_WORDS``
+makes one correction per sub-ADC. At 20 lanes it makes none. The number
 of words between a trim change and the first word trimmed with it is not
 specified, so a test checks the result: each trim ends within 1 of the
 injected offset of its sub-ADC.
+
+The engine also measures the signal amplitude for the seed of section 7.6.
+In every word that the run counts it adds abs(x) of the trimmed samples of
+lanes 0 to 15 (abs(-64) is 64) to an amplitude sum, which is cleared at the
+start of the run. After every 1,024th counted word of the run, ``CAL_AMPL``
+takes AMPL = floor((sum + 2^11) / 2^12), which is four times the mean
+magnitude, with ``VALID`` at 1, and the sum is cleared. A run of fewer than
+1,024 words leaves ``CAL_AMPL`` unchanged. The value written for a word
+counted in cycle t reads from cycle t + 2. ``CAL_AMPL`` is cleared by the
+datapath reset only.
 
 A write to ``TRIMj`` sets four trims at once. A write in access cycle c
 applies to every word on the port in cycle c or later, which is the same
@@ -630,6 +653,28 @@ Adaptation therefore continues from a set that software wrote, and its next
 commit does not return to the previous set. A write in the first cycle
 after the reset wins over the cold load of its own accumulator.
 
+7.7 Seed from the measured amplitude
+------------------------------------
+
+The levels and thresholds can be seeded from the amplitude of the signal, so
+that bring-up needs no knowledge of the swing. The seed is made at the end of
+the last cycle of a calibration run (the last cycle with ``CAL_BUSY`` at 1)
+when all of the following hold in that cycle: the run wrote ``CAL_AMPL`` at
+least once, ``ADAPT_CTRL.SEED`` is 1 and run_a is 0. With A the last
+``CAL_AMPL.AMPL`` that the run wrote, the level accumulators take sat10(-3A),
+sat10(-A), A and sat10(3A), and the threshold accumulators sat10(-2A), 0 and
+sat10(2A), each times 2^12, where sat10 saturates to -512 and 511. These are
+the PAM4 levels of a signal whose mean magnitude is A / 4 LSB, taken through
+the unity main tap (z = 8 x). ``LEVELs`` reads the seeded values from the
+first cycle in which ``CAL_BUSY`` reads 0.
+
+The seed writes neither the shadow nor the active set. The decision stage
+keeps its thresholds until adaptation commits the seeded ones, which happens
+``COMMIT_INTVL`` tokens after adaptation starts. A software write of
+``SHADOW_Tj`` in the cycle of the seed wins for its own accumulator. In the
+sequencer's OFFSET step run_a is 0, so every bring-up seeds the levels when
+its calibration runs for at least 1,024 words.
+
 8. Timing recovery
 ==================
 
@@ -639,12 +684,25 @@ after the reset wins over the cold load of its own accumulator.
 Timing recovery uses the timing tokens of section 7.1. For the ten selected
 lanes of a token it forms the Mueller-Muller output
 
-ted = sum over j of (w_j[P] x A[a_(n_j - 1)] - w_j[P + 1] x A[a_(n_j)])
+ted = B + sum over j of (w_j[P] x A[a_(n_j - 1)] - w_j[P + 1] x A[a_(n_j)])
 
 on the trimmed samples and the final levels, never on the equalized
-samples. Its lock point is where the first pre-cursor and post-cursor of the
-channel are equal, which no FFE or DFE tap changes, so the loop does not
-drift against adaptation.
+samples, computed exactly. B is ``TIMING_BIAS`` as held in cycle t + D + 2.
+With B at 0 the lock point is where the first pre-cursor and post-cursor of
+the channel are equal, which no FFE or DFE tap changes, so the loop does not
+drift against adaptation. A bias moves the lock point to where the mean of
+the sum is -B, so a positive B moves the code lower (earlier sampling) by
+about B divided by the detector gain per code. The reset value of
+``TIMING_BIAS`` is the build parameter ``TIMING_BIAS_RESET`` of each top,
+chosen so that the variant locks where its equalizer does well. Its value
+in the shipped configuration is given in the following table.
+
+=============  =====================
+Top            ``TIMING_BIAS_RESET``
+=============  =====================
+``lq_eq_ffe``  0
+``lq_eq_dfe``  0
+=============  =====================
 
 8.2 Loop
 --------
@@ -752,7 +810,9 @@ c - 4 are cleared, and words from cycle c - 3 on are counted.
 
 With ``SEQ_CTRL.EN`` at 1 the sequencer drives the controls of section 7.1
 as the following table gives them, in every cycle from the state held in
-that cycle. In ``lq_eq_ffe`` the DFE step is skipped.
+that cycle. In ``lq_eq_ffe`` the DFE step is skipped. h1 adapts from the FFE
+step on, so that h1 and not the first post-cursor tap takes the first
+post-cursor of the channel.
 
 =========  =====  =====  =====  ==============  ===================================
 Step       run_a  run_t  track  Groups          Ends
@@ -761,7 +821,7 @@ IDLE       0      0      0      none            never
 OFFSET     0      0      0      none            its calibration has ended and
                                                 ``SEQ_LEN_OFFSET`` words counted
 TIMING     1      1      0      LEVEL           ``SEQ_LEN_TIMING`` words counted
-FFE        1      1      0      FFE, LEVEL      ``SEQ_LEN_FFE`` words counted
+FFE        1      1      0      FFE, H1, LEVEL  ``SEQ_LEN_FFE`` words counted
 DFE        1      1      0      FFE, H1, LEVEL  ``SEQ_LEN_DFE`` words counted
 TRACK      1      1      1      FFE, H1, LEVEL  never
 =========  =====  =====  =====  ==============  ===================================
@@ -901,6 +961,18 @@ register or resource. A model can be written from it together with sections
    * - ``CMD.GATE_CLEAR`` in the cycle an adaptation commit is accepted
      - The commit is evaluated with the flags held before, then the clear
        wins, so the shadow gate flags read 0.
+   * - ``LOS_ON`` or ``LOS_OFF`` write under traffic
+     - Windows whose last word is on the port from cycle c - 2 on, where c
+       is the access cycle, use the new value, and earlier windows the old
+       one (section 6.4).
+   * - Seed and ``SHADOW_Tj`` write in one cycle
+     - The write wins for its own accumulator, and the seed loads the others
+       (section 7.7).
+   * - ``CMD.CAL_START`` while adaptation runs
+     - Accepted. The run corrects the trims and writes ``CAL_AMPL``, and it
+       makes no seed when run_a is 1 in its last cycle.
+   * - ``TIMING_BIAS`` write while timing recovery runs
+     - Accepted. Tokens updated from cycle c + 1 on use the new value.
    * - ``COMMIT_COUNT``, ``UPDATE_COUNT`` or ``MON_COUNT`` at ``0xFFFFFFFF``
      - The next increment wraps to 0, so the set tag keeps following the
        commits.

@@ -74,6 +74,7 @@
 #define LQ_REG_LOS_OFF            0x060u
 #define LQ_REG_CAL_WORDS          0x064u
 #define LQ_REG_CAL_SHIFT          0x068u
+#define LQ_REG_CAL_AMPL           0x06Cu
 #define LQ_LOS_LEVEL_W            6
 #define LQ_LOS_WINDOW_W           16
 #define LQ_LOS_COUNT_W            24
@@ -85,7 +86,11 @@
 #define LQ_LOS_ON_PER_LANE        4
 #define LQ_LOS_OFF_PER_LANE       16
 #define LQ_CAL_WORDS_RESET        2048
-#define LQ_CAL_SHIFT_RESET        12
+#define LQ_CAL_SHIFT_RESET        14
+
+/* CAL_AMPL fields */
+#define LQ_CAL_AMPL_W             9
+#define LQ_CAL_AMPL_VALID         16
 
 /* Coefficient sets */
 #define LQ_REG_SHADOW_C0          0x100u
@@ -104,10 +109,11 @@
 #define LQ_GATE_THRESH_W          8
 #define LQ_GATE_CTRL_EN           0
 #define LQ_MAIN_POS_RESET         2
-#define LQ_GATE_THRESH_RESET      4
-#define LQ_THRESH_INIT0_RESET     (-256)
+#define LQ_GATE_THRESH_RESET      2
+#define LQ_GATE_CTRL_RESET        1
+#define LQ_THRESH_INIT0_RESET     (-200)
 #define LQ_THRESH_INIT1_RESET     0
-#define LQ_THRESH_INIT2_RESET     256
+#define LQ_THRESH_INIT2_RESET     200
 
 /* Adaptation */
 #define LQ_REG_ADAPT_CTRL         0x200u
@@ -128,6 +134,7 @@
 #define LQ_ADAPT_CTRL_FFE         4
 #define LQ_ADAPT_CTRL_H1          5
 #define LQ_ADAPT_CTRL_LEVEL       6
+#define LQ_ADAPT_CTRL_SEED        7
 
 /* STEP_ACQ and STEP_TRK fields, one left shift per group */
 #define LQ_STEP_W                 4
@@ -140,16 +147,16 @@
 #define LQ_ADAPT_STATUS_ACQ_DONE  0
 #define LQ_ADAPT_STATUS_RELEASE   1
 #define LQ_INTVL_W                16
-#define LQ_ADAPT_CTRL_RESET       0x00000070u
+#define LQ_ADAPT_CTRL_RESET       0x000000F0u
 #define LQ_STEP_ACQ_RESET         0x00008873u
 #define LQ_STEP_TRK_RESET         0x00006651u
-#define LQ_COMMIT_INTVL_RESET     16
-#define LQ_GATE_PERIOD_RESET      64
+#define LQ_COMMIT_INTVL_RESET     4
+#define LQ_GATE_PERIOD_RESET      256
 #define LQ_GATE_LENGTH_RESET      256
-#define LQ_LEVEL_INIT0_RESET      (-384)
-#define LQ_LEVEL_INIT1_RESET      (-128)
-#define LQ_LEVEL_INIT2_RESET      128
-#define LQ_LEVEL_INIT3_RESET      384
+#define LQ_LEVEL_INIT0_RESET      (-300)
+#define LQ_LEVEL_INIT1_RESET      (-100)
+#define LQ_LEVEL_INIT2_RESET      100
+#define LQ_LEVEL_INIT3_RESET      300
 
 /* Timing recovery */
 #define LQ_REG_TIMING_CTRL        0x280u
@@ -158,6 +165,8 @@
 #define LQ_REG_PHASE_CODE         0x28Cu
 #define LQ_REG_TIMING_STATUS      0x290u
 #define LQ_REG_TIMING_INTEG       0x294u
+#define LQ_REG_TIMING_BIAS        0x298u
+#define LQ_TIMING_BIAS_W          12
 
 /* TIMING_CTRL fields */
 #define LQ_TIMING_CTRL_RUN        0
@@ -215,8 +224,8 @@
 #define LQ_SEQ_STATE_FROZEN       16
 #define LQ_SEQ_LEN_W              24
 #define LQ_SEQ_LEN_OFFSET_RESET   256
-#define LQ_SEQ_LEN_TIMING_RESET   2048
-#define LQ_SEQ_LEN_FFE_RESET      4096
+#define LQ_SEQ_LEN_TIMING_RESET   256
+#define LQ_SEQ_LEN_FFE_RESET      8192
 #define LQ_SEQ_LEN_DFE_RESET      2048
 
 /* Register arrays */

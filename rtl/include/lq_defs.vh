@@ -12,6 +12,8 @@ localparam integer LQ_ADC_MAX      = 63;
 localparam integer LQ_TRIM_W       = 7;
 localparam integer LQ_SUBADC       = 16;
 localparam integer LQ_SUBADC_W     = 4;
+localparam integer LQ_AMPL_LANES   = 16;
+localparam integer LQ_AMPL_WORDS_W = 10;
 
 // ---------------------------------------------------------------------------
 // FFE

@@ -73,6 +73,7 @@ localparam [11:0]  LQ_REG_LOS_ON         = 12'h05C;
 localparam [11:0]  LQ_REG_LOS_OFF        = 12'h060;
 localparam [11:0]  LQ_REG_CAL_WORDS      = 12'h064;
 localparam [11:0]  LQ_REG_CAL_SHIFT      = 12'h068;
+localparam [11:0]  LQ_REG_CAL_AMPL       = 12'h06C;
 
 localparam integer LQ_LOS_LEVEL_W        = 6;
 localparam integer LQ_LOS_WINDOW_W       = 16;
@@ -86,7 +87,10 @@ localparam integer LQ_LOS_WINDOW_RESET   = 64;
 localparam integer LQ_LOS_ON_PER_LANE    = 4;
 localparam integer LQ_LOS_OFF_PER_LANE   = 16;
 localparam integer LQ_CAL_WORDS_RESET    = 2048;
-localparam integer LQ_CAL_SHIFT_RESET    = 12;
+localparam integer LQ_CAL_SHIFT_RESET    = 14;
+// CAL_AMPL fields
+localparam integer LQ_CAL_AMPL_W         = 9;
+localparam integer LQ_CAL_AMPL_VALID     = 16;
 
 // ---------------------------------------------------------------------------
 // Coefficient sets
@@ -109,10 +113,11 @@ localparam integer LQ_GATE_THRESH_W      = 8;
 localparam integer LQ_GATE_CTRL_EN       = 0;
 
 localparam integer LQ_MAIN_POS_RESET     = 2;
-localparam integer LQ_GATE_THRESH_RESET  = 4;
-localparam integer LQ_THRESH_INIT0_RESET = -256;
+localparam integer LQ_GATE_THRESH_RESET  = 2;
+localparam integer LQ_GATE_CTRL_RESET    = 1;
+localparam integer LQ_THRESH_INIT0_RESET = -200;
 localparam integer LQ_THRESH_INIT1_RESET = 0;
-localparam integer LQ_THRESH_INIT2_RESET = 256;
+localparam integer LQ_THRESH_INIT2_RESET = 200;
 
 // ---------------------------------------------------------------------------
 // Adaptation
@@ -135,6 +140,7 @@ localparam integer LQ_ADAPT_CTRL_FREEZE  = 2;
 localparam integer LQ_ADAPT_CTRL_FFE     = 4;
 localparam integer LQ_ADAPT_CTRL_H1      = 5;
 localparam integer LQ_ADAPT_CTRL_LEVEL   = 6;
+localparam integer LQ_ADAPT_CTRL_SEED    = 7;
 
 // STEP_ACQ and STEP_TRK fields, one left shift per group
 localparam integer LQ_STEP_W             = 4;
@@ -149,16 +155,16 @@ localparam integer LQ_ADAPT_STATUS_RELEASE  = 1;
 
 localparam integer LQ_INTVL_W            = 16;
 
-localparam [31:0]  LQ_ADAPT_CTRL_RESET   = 32'h0000_0070;
+localparam [31:0]  LQ_ADAPT_CTRL_RESET   = 32'h0000_00F0;
 localparam [31:0]  LQ_STEP_ACQ_RESET     = 32'h0000_8873;
 localparam [31:0]  LQ_STEP_TRK_RESET     = 32'h0000_6651;
-localparam integer LQ_COMMIT_INTVL_RESET = 16;
-localparam integer LQ_GATE_PERIOD_RESET  = 64;
+localparam integer LQ_COMMIT_INTVL_RESET = 4;
+localparam integer LQ_GATE_PERIOD_RESET  = 256;
 localparam integer LQ_GATE_LENGTH_RESET  = 256;
-localparam integer LQ_LEVEL_INIT0_RESET  = -384;
-localparam integer LQ_LEVEL_INIT1_RESET  = -128;
-localparam integer LQ_LEVEL_INIT2_RESET  = 128;
-localparam integer LQ_LEVEL_INIT3_RESET  = 384;
+localparam integer LQ_LEVEL_INIT0_RESET  = -300;
+localparam integer LQ_LEVEL_INIT1_RESET  = -100;
+localparam integer LQ_LEVEL_INIT2_RESET  = 100;
+localparam integer LQ_LEVEL_INIT3_RESET  = 300;
 
 // ---------------------------------------------------------------------------
 // Timing recovery
@@ -169,6 +175,8 @@ localparam [11:0]  LQ_REG_PHASE_STEP     = 12'h288;
 localparam [11:0]  LQ_REG_PHASE_CODE     = 12'h28C;
 localparam [11:0]  LQ_REG_TIMING_STATUS  = 12'h290;
 localparam [11:0]  LQ_REG_TIMING_INTEG   = 12'h294;
+localparam [11:0]  LQ_REG_TIMING_BIAS    = 12'h298;
+localparam integer LQ_TIMING_BIAS_W      = 12;
 
 // TIMING_CTRL fields
 localparam integer LQ_TIMING_CTRL_RUN    = 0;
@@ -236,7 +244,7 @@ localparam integer LQ_SEQ_STATE_FROZEN   = 16;
 localparam integer LQ_SEQ_LEN_W          = 24;
 
 localparam integer LQ_SEQ_LEN_OFFSET_RESET = 256;
-localparam integer LQ_SEQ_LEN_TIMING_RESET = 2048;
-localparam integer LQ_SEQ_LEN_FFE_RESET    = 4096;
+localparam integer LQ_SEQ_LEN_TIMING_RESET = 256;
+localparam integer LQ_SEQ_LEN_FFE_RESET    = 8192;
 localparam integer LQ_SEQ_LEN_DFE_RESET    = 2048;
 // verilog_format: on
