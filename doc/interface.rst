@@ -459,7 +459,12 @@ the previous value.
 
 ``CMD.CAL_START`` is refused while calibration is busy or the datapath is in
 reset. Otherwise ``STATUS.CAL_BUSY`` rises and the engine runs for
-``CAL_WORDS`` valid words, starting from the current trims. The engine
+``CAL_WORDS`` valid words, starting from the current trims. With c the start
+cycle (the access cycle of ``CMD.CAL_START``, or the sequencer's start
+cycle), ``CAL_BUSY`` reads 1 from cycle c + 1, and the words of the run are
+the first ``CAL_WORDS`` valid words on the port from cycle c - 3 on. If the
+last of them is on the port in cycle t, ``CAL_BUSY`` reads 0 from cycle
+t + 5. The engine
 estimates the mean of each sub-ADC, because the median of PAM4 traffic can
 lie anywhere between the two inner levels. For sub-ADC k it clears a signed
 accumulator a_k and a sample count n_k at the start, and adds every trimmed
@@ -467,32 +472,32 @@ sample x of that sub-ADC to a_k and one to n_k. At the end of each valid word
 after which n_k is 2^CAL_SHIFT or more, trim k changes by d_k, saturating at
 -64 and 63, and a_k and n_k are cleared. d_k is 0 when
 -2^CAL_SHIFT < a_k < 2^CAL_SHIFT, and floor((a_k + 2^(CAL_SHIFT - 1)) /
-2^CAL_SHIFT) otherwise. The dead band of one LSB keeps the trim of a sub-ADC
+2^CAL_SHIFT) otherwise. When the word after which the block closes is on
+the port in cycle t, the new trim applies to every word on the port from
+cycle t + 4 on. The dead band of one LSB keeps the trim of a sub-ADC
 without offset at 0 in the presence of estimation noise, and a residual offset
 below one LSB is left alone. The samples of a word arrive together, so a
 block can hold up to ceil(LANES / 16) - 1 samples more than 2^CAL_SHIFT,
 which makes a correction slightly larger than the mean without stopping
-convergence. At the end ``CAL_BUSY`` falls, and ``CAL_DONE`` reads 1 from
-the cycle after. With ``CAL_WORDS`` of 0 the engine ends at once and changes
+convergence. Samples of the words on the port in cycles t + 1 to t + 3 were
+trimmed with the old trim and belong to the next block. At the end
+``CAL_BUSY`` falls, and ``CAL_DONE`` reads 1 from the cycle after. With ``CAL_WORDS`` of 0 the engine ends at once and changes
 no trim.
 
 The rms error of one block mean is the rms of the samples divided by
 2^(CAL_SHIFT / 2), about 0.3 LSB for PAM4 traffic at full swing with the
 reset value of 14. At 160 lanes (10 samples per sub-ADC per word) a block of
 2^14 samples takes about 1,640 words, so a run of the reset ``CAL_WORDS``
-makes one correction per sub-ADC. At 20 lanes it makes none. The number
-of words between a trim change and the first word trimmed with it is not
-specified, so a test checks the result: each trim ends within 1 of the
-injected offset of its sub-ADC.
+makes one correction per sub-ADC. At 20 lanes it makes none.
 
-The engine also measures the signal amplitude for the seed of section 7.6.
-In every word that the run counts it adds abs(x) of the trimmed samples of
+The engine also measures the signal amplitude for the seed of section 7.7.
+In every word of the run it adds abs(x) of the trimmed samples of
 lanes 0 to 15 (abs(-64) is 64) to an amplitude sum, which is cleared at the
-start of the run. After every 1,024th counted word of the run, ``CAL_AMPL``
+start of the run. After every 1,024th word of the run, ``CAL_AMPL``
 takes AMPL = floor((sum + 2^11) / 2^12), which is four times the mean
 magnitude, with ``VALID`` at 1, and the sum is cleared. A run of fewer than
-1,024 words leaves ``CAL_AMPL`` unchanged. The value written for a word
-counted in cycle t reads from cycle t + 2. ``CAL_AMPL`` is cleared by the
+1,024 words leaves ``CAL_AMPL`` unchanged. When that word is on the port in cycle t,
+the new value reads from cycle t + 5. ``CAL_AMPL`` is cleared by the
 datapath reset only.
 
 A write to ``TRIMj`` sets four trims at once. A write in access cycle c
@@ -658,15 +663,15 @@ after the reset wins over the cold load of its own accumulator.
 
 The levels and thresholds can be seeded from the amplitude of the signal, so
 that bring-up needs no knowledge of the swing. The seed is made at the end of
-the last cycle of a calibration run (the last cycle with ``CAL_BUSY`` at 1)
-when all of the following hold in that cycle: the run wrote ``CAL_AMPL`` at
+the first cycle after a calibration run (the first cycle in which
+``CAL_BUSY`` reads 0) when all of the following hold in that cycle: the run wrote ``CAL_AMPL`` at
 least once, ``ADAPT_CTRL.SEED`` is 1 and run_a is 0. With A the last
 ``CAL_AMPL.AMPL`` that the run wrote, the level accumulators take sat10(-3A),
 sat10(-A), A and sat10(3A), and the threshold accumulators sat10(-2A), 0 and
 sat10(2A), each times 2^12, where sat10 saturates to -512 and 511. These are
 the PAM4 levels of a signal whose mean magnitude is A / 4 LSB, taken through
 the unity main tap (z = 8 x). ``LEVELs`` reads the seeded values from the
-first cycle in which ``CAL_BUSY`` reads 0.
+next cycle.
 
 The seed writes neither the shadow nor the active set. The decision stage
 keeps its thresholds until adaptation commits the seeded ones, which happens
