@@ -129,7 +129,8 @@ constexpr uint32_t kAdaptFreeze    = 1u << 2;
 constexpr uint32_t kAdaptFfe       = 1u << 4;
 constexpr uint32_t kAdaptH1        = 1u << 5;
 constexpr uint32_t kAdaptLevel     = 1u << 6;
-constexpr uint32_t kAdaptCtrlMask  = 0x77;
+constexpr uint32_t kAdaptSeed      = 1u << 7;
+constexpr uint32_t kAdaptCtrlMask  = 0xF7;
 constexpr uint32_t kAcqDone        = 1u << 0;
 constexpr uint32_t kRelease        = 1u << 1;
 constexpr uint32_t kTimingRun      = 1u << 0;
@@ -142,27 +143,28 @@ constexpr int      kSeqDoneLsb     = 8;
 constexpr uint32_t kSeqFrozen      = 1u << 16;
 
 constexpr int      kMainPosReset   = 2;
-constexpr int      kGateThreshReset = 4;
-constexpr int      kThreshInitReset[3] = {-256, 0, 256};
+constexpr int      kGateThreshReset = 2;
+constexpr bool     kGateCtrlReset  = true;
+constexpr int      kThreshInitReset[3] = {-200, 0, 200};
 constexpr int      kLosLevelReset  = 8;
 constexpr int      kLosWindowReset = 64;
 constexpr int      kLosOnPerLane   = 4;
 constexpr int      kLosOffPerLane  = 16;
 constexpr int      kCalWordsReset  = 2048;
-constexpr int      kCalShiftReset  = 12;
+constexpr int      kCalShiftReset  = 14;
 constexpr int      kCalShiftMax    = 14;
-constexpr uint32_t kAdaptCtrlReset = 0x70;
+constexpr uint32_t kAdaptCtrlReset = 0xF0;
 constexpr uint32_t kStepAcqReset   = 0x8873;
 constexpr uint32_t kStepTrkReset   = 0x6651;
-constexpr uint32_t kCommitIntvlReset = 16;
-constexpr int      kLevelInitReset[4] = {-384, -128, 128, 384};
-constexpr uint32_t kGatePeriodReset = 64;
+constexpr uint32_t kCommitIntvlReset = 4;
+constexpr int      kLevelInitReset[4] = {-300, -100, 100, 300};
+constexpr uint32_t kGatePeriodReset = 256;
 constexpr uint32_t kGateLengthReset = 256;
 constexpr uint32_t kReleaseCountMax = 65535;
 constexpr uint32_t kTimingGainReset = 0xE3C2;
 constexpr int      kPhaseStepReset = 1;
 constexpr uint32_t kMonWindowReset = 4096;
-constexpr uint32_t kSeqLenReset[4] = {256, 2048, 4096, 2048};
+constexpr uint32_t kSeqLenReset[4] = {256, 256, 8192, 2048};
 
 enum SeqStep { kSeqIdle = 0, kSeqOffset = 1, kSeqTiming = 2, kSeqFfe = 3, kSeqDfe = 4, kSeqTrack = 5 };
 // clang-format on
@@ -302,7 +304,7 @@ struct LqAdaptConfig {
                                  lq::kLevelInitReset[2], lq::kLevelInitReset[3]};
   int thresh_init[lq::kThr] = {lq::kThreshInitReset[0], lq::kThreshInitReset[1],
                                lq::kThreshInitReset[2]};
-  bool gate_en = false;
+  bool gate_en = lq::kGateCtrlReset;
   uint32_t gate_period = lq::kGatePeriodReset;
   uint32_t gate_length = lq::kGateLengthReset;
   int main_pos = lq::kMainPosReset;  // MAIN_POS register, read at the cold start
@@ -703,7 +705,7 @@ class LqModel {
     int cal_shift = lq::kCalShiftReset;
     int main_pos = lq::kMainPosReset;
     int gate_thresh = lq::kGateThreshReset;
-    bool gate_en = false;
+    bool gate_en = lq::kGateCtrlReset;
     int thresh_init[lq::kThr] = {lq::kThreshInitReset[0], lq::kThreshInitReset[1],
                                  lq::kThreshInitReset[2]};
     uint32_t adapt_ctrl = lq::kAdaptCtrlReset;

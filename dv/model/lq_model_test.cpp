@@ -413,8 +413,8 @@ void test_adapt_arithmetic() {
   LqAdaptConfig cfg;
   cfg.main_pos = 3;
   LqAccumulators cold = LqAdapt::cold(cfg);
-  check(cold.coef[3] == 128 * 8192 && cold.coef[2] == 0 && cold.thr[0] == -256 * 4096 &&
-            cold.level[3] == 384 * 4096 && cold.h1 == 0,
+  check(cold.coef[3] == 128 * 8192 && cold.coef[2] == 0 && cold.thr[0] == -200 * 4096 &&
+            cold.level[3] == 300 * 4096 && cold.h1 == 0,
         "cold start");
 
   // Ten slots at level 2 with y = 10: e = 10 - 128 < 0 on every lane
@@ -665,12 +665,12 @@ void test_adapt_cycles(bool dfe) {
   check(!d.model.los(), "los low for adaptation" + tag);
 
   // Cold start
-  check(d.read(kRegLevel0 + 12) == 384 && d.read(kRegLevel0) == static_cast<uint32_t>(-384),
+  check(d.read(kRegLevel0 + 12) == 300 && d.read(kRegLevel0) == static_cast<uint32_t>(-300),
         "LEVELs after the cold start" + tag);
-  check(d.read(kRegAdaptCtrl) == 0x70 && d.read(kRegStepAcq) == 0x8873 &&
+  check(d.read(kRegAdaptCtrl) == 0xF0 && d.read(kRegStepAcq) == 0x8873 &&
             d.read(kRegStepTrk) == 0x6651 &&
-            d.read(kRegCommitIntvl) == 16 && d.read(kRegGatePeriod) == 64 &&
-            d.read(kRegGateLength) == 256 && d.read(kRegLevelInit0 + 4) == static_cast<uint32_t>(-128),
+            d.read(kRegCommitIntvl) == 4 && d.read(kRegGatePeriod) == 256 &&
+            d.read(kRegGateLength) == 256 && d.read(kRegLevelInit0 + 4) == static_cast<uint32_t>(-100),
         "adaptation reset values" + tag);
 
   // Software write loads the accumulator
@@ -748,7 +748,7 @@ void test_adapt_cycles(bool dfe) {
   d.write(kRegCtrl, 0);
   const uint64_t released = d.model.cycle() + 2;
   check(d.read_at(released, kRegLevel0 + 8) == 0, "LEVELs 0 in the first cycle after release" + tag);
-  check(d.read_at(released + 2, kRegLevel0 + 8) == 128, "LEVELs cold from the second cycle" + tag);
+  check(d.read_at(released + 2, kRegLevel0 + 8) == 100, "LEVELs cold from the second cycle" + tag);
 }
 
 // ----------------------------------------------------------------------------
@@ -814,7 +814,7 @@ void test_sequencer_cycles(bool dfe) {
   Driver d(20, dfe);
   d.reset();
   check(d.read(kRegSeqState) == 0 && d.read(kRegSeqCtrl) == 0 && d.read(kRegSeqLen0) == 256 &&
-            d.read(kRegSeqLen0 + 4) == 2048 && d.read(kRegSeqLen0 + 8) == 4096,
+            d.read(kRegSeqLen0 + 4) == 256 && d.read(kRegSeqLen0 + 8) == 8192,
         "sequencer reset values" + tag);
   uint32_t dfe_len = 0;
   const bool dfe_len_error = d.access(false, kRegSeqLen0 + 12, dfe_len);
