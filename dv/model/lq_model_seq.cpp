@@ -18,7 +18,7 @@ LqControls LqSequencer::controls(bool seq_enable, int step, uint32_t adapt_ctrl,
     ctl.track = step == kSeqTrack;
     ctl.en_level = running && (adapt_ctrl & kAdaptLevel);
     ctl.en_ffe = step >= kSeqFfe && (adapt_ctrl & kAdaptFfe);
-    ctl.en_h1 = dfe && step >= kSeqDfe && (adapt_ctrl & kAdaptH1);
+    ctl.en_h1 = dfe && step >= kSeqFfe && (adapt_ctrl & kAdaptH1);
   } else {
     ctl.run_a = adapt_ctrl & kAdaptRun;
     ctl.run_t = timing_ctrl & kTimingRun;

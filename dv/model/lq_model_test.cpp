@@ -637,7 +637,9 @@ void test_sequencer_controls() {
   check(c.run_a && c.run_t && !c.track && c.en_level && !c.en_ffe && !c.en_h1 && !c.halt_a,
         "TIMING step controls");
   c = LqSequencer::controls(true, kSeqFfe, all, 0, false, true);
-  check(c.en_ffe && c.en_level && !c.en_h1, "FFE step controls");
+  check(c.en_ffe && c.en_level && c.en_h1, "FFE step adapts h1");
+  c = LqSequencer::controls(true, kSeqFfe, all, 0, false, false);
+  check(c.en_ffe && c.en_level && !c.en_h1, "FFE step without h1 in lq_eq_ffe");
   c = LqSequencer::controls(true, kSeqTrack, kAdaptLevel, 0, false, true);
   check(c.track && !c.en_ffe && c.en_level, "group enable is step AND ADAPT_CTRL");
   c = LqSequencer::controls(true, kSeqOffset, all | kAdaptRun, kTimingRun, false, true);
