@@ -239,9 +239,9 @@ Address       Name              Access  Fields                         Reset
 ``0x06C``     ``CAL_AMPL``      RO      see 5.2                        0
 ``0x100+4i``  ``SHADOW_Ci``     RW      [8:0] signed c_i, i = 0 to 14  128 (i = P), 0
 ``0x140``     ``SHADOW_H1``     RW      [8:0] signed h1 (DFE only)     0
-``0x144``     ``SHADOW_T0``     RW      [9:0] signed T0                -256
+``0x144``     ``SHADOW_T0``     RW      [9:0] signed T0                -200
 ``0x148``     ``SHADOW_T1``     RW      [9:0] signed T1                0
-``0x14C``     ``SHADOW_T2``     RW      [9:0] signed T2                256
+``0x14C``     ``SHADOW_T2``     RW      [9:0] signed T2                200
 ``0x150``     ``MAIN_POS``      RW      [2:0] P, 1 to 4                2
 ``0x154``     ``GATE_THRESH``   RW      [7:0] magnitude                2
 ``0x158``     ``GATE_CTRL``     RW      [0] EN                         1
@@ -250,9 +250,9 @@ Address       Name              Access  Fields                         Reset
 ``0x164``     ``THRESH_INIT2``  RW      [9:0] signed                   200
 ``0x180+4i``  ``ACTIVE_Ci``     RO      [8:0] signed c_i, i = 0 to 14  128 (i = P), 0
 ``0x1C0``     ``ACTIVE_H1``     RO      [8:0] signed h1 (DFE only)     0
-``0x1C4``     ``ACTIVE_T0``     RO      [9:0] signed T0                -256
+``0x1C4``     ``ACTIVE_T0``     RO      [9:0] signed T0                -200
 ``0x1C8``     ``ACTIVE_T1``     RO      [9:0] signed T1                0
-``0x1CC``     ``ACTIVE_T2``     RO      [9:0] signed T2                256
+``0x1CC``     ``ACTIVE_T2``     RO      [9:0] signed T2                200
 ``0x1D0``     ``ACTIVE_GATED``  RO      [14:0] flag of tap i at bit i  0
 ``0x1D4``     ``SHADOW_GATED``  RO      [14:0] flag of tap i at bit i  0
 ``0x1D8``     ``COMMIT_COUNT``  RO      [31:0] applied commits         0
@@ -340,7 +340,7 @@ Register         Bits     Field            Meaning
 ``ADAPT_CTRL``   5        H1               adapt h1 (no effect in ``lq_eq_ffe``)
 ``ADAPT_CTRL``   6        LEVEL            adapt levels and thresholds
 ``ADAPT_CTRL``   7        SEED             seed levels and thresholds from
-                                           ``CAL_AMPL`` (section 7.6)
+                                           ``CAL_AMPL`` (section 7.7)
 ``STEP_ACQ``     3:0      FFE              step s_c, acquisition
 ``STEP_ACQ``     7:4      H1               step s_h, acquisition
 ``STEP_ACQ``     11:8     LEVEL            step s_l, acquisition
@@ -409,6 +409,11 @@ accepted, and the following happens:
    ``COMMIT_COUNT`` increments, the tag becomes ``COMMIT_COUNT`` mod 4 and
    ``STATUS.PENDING`` falls.
 
+``GATE_CTRL.EN`` is 1 after reset, so that tracking gates small taps by
+default. A software commit therefore gates too, and its flags stay set for
+later commits. Software that applies a set exactly as written clears
+``GATE_CTRL.EN`` first.
+
 The pending commit waits without limit for a valid word, and a datapath reset
 discards it. The shadow coefficients themselves are not changed by a commit,
 so a gated tap keeps its shadow value and reads 0 only in ``ACTIVE_Ci``.
@@ -471,24 +476,30 @@ accumulator a_k and a sample count n_k at the start, and adds every trimmed
 sample x of that sub-ADC to a_k and one to n_k. At the end of each valid word
 after which n_k is 2^CAL_SHIFT or more, trim k changes by d_k, saturating at
 -64 and 63, and a_k and n_k are cleared. d_k is 0 when
--2^CAL_SHIFT < a_k < 2^CAL_SHIFT, and floor((a_k + 2^(CAL_SHIFT - 1)) /
+4 x abs(a_k) < 3 x 2^CAL_SHIFT, and floor((a_k + 2^(CAL_SHIFT - 1)) /
 2^CAL_SHIFT) otherwise. When the word after which the block closes is on
 the port in cycle t, the new trim applies to every word on the port from
-cycle t + 4 on. The dead band of one LSB keeps the trim of a sub-ADC
+cycle t + 4 on. The dead band of 3/4 LSB keeps the trim of a sub-ADC
 without offset at 0 in the presence of estimation noise, and a residual offset
-below one LSB is left alone. The samples of a word arrive together, so a
+below 3/4 LSB is left alone. The samples of a word arrive together, so a
 block can hold up to ceil(LANES / 16) - 1 samples more than 2^CAL_SHIFT,
 which makes a correction slightly larger than the mean without stopping
 convergence. Samples of the words on the port in cycles t + 1 to t + 3 were
 trimmed with the old trim and belong to the next block. At the end
-``CAL_BUSY`` falls, and ``CAL_DONE`` reads 1 from the cycle after. With ``CAL_WORDS`` of 0 the engine ends at once and changes
-no trim.
+``CAL_BUSY`` falls, and ``CAL_DONE`` reads 1 from the cycle after. With ``CAL_WORDS`` of 0 the engine ends at once. ``CAL_BUSY``
+reads 1 in cycle c + 1 only, and the run changes no trim and writes no
+``CAL_AMPL``.
 
 The rms error of one block mean is the rms of the samples divided by
 2^(CAL_SHIFT / 2), about 0.3 LSB for PAM4 traffic at full swing with the
 reset value of 14. At 160 lanes (10 samples per sub-ADC per word) a block of
 2^14 samples takes about 1,640 words, so a run of the reset ``CAL_WORDS``
-makes one correction per sub-ADC. At 20 lanes it makes none.
+makes one correction per sub-ADC. At 20 lanes it makes none. One
+correction removes an offset only while the clipped samples do not bias the
+mean, so an offset of the order of the inner PAM4 level leaves a residual
+that a second run removes. A ``CAL_SHIFT`` below 4 at 160 lanes gives blocks
+of fewer than 16 samples per sub-ADC whose correction can exceed twice the
+offset, and the trims then oscillate, so values of 4 and above are used.
 
 The engine also measures the signal amplitude for the seed of section 7.7.
 In every word of the run it adds abs(x) of the trimmed samples of
@@ -678,7 +689,11 @@ keeps its thresholds until adaptation commits the seeded ones, which happens
 ``COMMIT_INTVL`` tokens after adaptation starts. A software write of
 ``SHADOW_Tj`` in the cycle of the seed wins for its own accumulator. In the
 sequencer's OFFSET step run_a is 0, so every bring-up seeds the levels when
-its calibration runs for at least 1,024 words.
+its calibration runs for at least 1,024 words. The seed follows the swing
+down to the signal at which ``los`` stays 1 with the reset ``LOS_LEVEL`` and
+``LOS_OFF`` (an outer level near 8 LSB, about 13 dB below the nominal
+swing). A run made while the input is dark seeds levels near 0, and the
+next bring-up seeds them again.
 
 8. Timing recovery
 ==================
@@ -689,15 +704,22 @@ its calibration runs for at least 1,024 words.
 Timing recovery uses the timing tokens of section 7.1. For the ten selected
 lanes of a token it forms the Mueller-Muller output
 
-ted = B + sum over j of (w_j[P] x A[a_(n_j - 1)] - w_j[P + 1] x A[a_(n_j)])
+ted = B_e + sum over j of (w_j[P] x A[a_(n_j - 1)] - w_j[P + 1] x A[a_(n_j)])
 
 on the trimmed samples and the final levels, never on the equalized
-samples, computed exactly. B is ``TIMING_BIAS`` as held in cycle t + D + 2.
+samples, computed exactly. The bias is B_e = floor(B x M / 128), where B is
+``TIMING_BIAS`` and M is ``CAL_AMPL.AMPL``, or 128 while ``CAL_AMPL.VALID``
+is 0, both as held in cycle t + D + 1. The sum grows with the signal swing,
+and scaling the bias by the measured amplitude keeps the shift of the lock
+point in codes independent of the swing.
+
 With B at 0 the lock point is where the first pre-cursor and post-cursor of
 the channel are equal, which no FFE or DFE tap changes, so the loop does not
-drift against adaptation. A bias moves the lock point to where the mean of
-the sum is -B, so a positive B moves the code lower (earlier sampling) by
-about B divided by the detector gain per code. The reset value of
+drift against adaptation. Near the lock point the mean of the sum falls as
+the code rises, and a bias moves the lock point to where that mean is -B_e.
+A negative B therefore moves the code lower (earlier sampling), by about
+B_e divided by the detector gain per code (25 to 66 per code, a code being
+1/32 UI). The reset value of
 ``TIMING_BIAS`` is the build parameter ``TIMING_BIAS_RESET`` of each top,
 chosen so that the variant locks where its equalizer does well. Its value
 in the shipped configuration is given in the following table.
@@ -975,9 +997,10 @@ register or resource. A model can be written from it together with sections
        (section 7.7).
    * - ``CMD.CAL_START`` while adaptation runs
      - Accepted. The run corrects the trims and writes ``CAL_AMPL``, and it
-       makes no seed when run_a is 1 in its last cycle.
+       makes no seed when run_a is 1 in the first cycle after it (section
+       7.7).
    * - ``TIMING_BIAS`` write while timing recovery runs
-     - Accepted. Tokens updated from cycle c + 1 on use the new value.
+     - Accepted. Tokens updated from cycle c + 2 on use the new value.
    * - ``COMMIT_COUNT``, ``UPDATE_COUNT`` or ``MON_COUNT`` at ``0xFFFFFFFF``
      - The next increment wraps to 0, so the set tag keeps following the
        commits.
