@@ -94,8 +94,13 @@ void LqDatapath::process(const std::vector<int>& raw, LqWord& word) {
 // ============================================================================
 // Cycle model
 // ============================================================================
-LqModel::LqModel(int lanes, bool dfe)
-    : lanes_(lanes), dfe_(dfe), datapath_(lanes, dfe), adapt_(lanes, dfe), seq_(dfe) {
+LqModel::LqModel(int lanes, bool dfe, int timing_bias_reset)
+    : lanes_(lanes),
+      dfe_(dfe),
+      timing_bias_reset_(timing_bias_reset),
+      datapath_(lanes, dfe),
+      adapt_(lanes, dfe),
+      seq_(dfe) {
   hard_reset_registers();
   cold_start();
 }
@@ -104,6 +109,7 @@ void LqModel::hard_reset_registers() {
   regs_ = Registers();
   regs_.los_on = static_cast<uint32_t>(lanes_ * kLosOnPerLane);
   regs_.los_off = static_cast<uint32_t>(lanes_ * kLosOffPerLane);
+  regs_.timing_bias = sign_extend(static_cast<uint32_t>(timing_bias_reset_), kTimingBiasWidth);
   irq_status_ = 0;
   irq_unknown_ = 0;
   irq_events_.clear();
@@ -342,6 +348,7 @@ void LqModel::run_loops(const Registers& held, uint32_t held_gated) {
   tin.halt_t = ctl_.halt_t;
   tin.gain = held.timing_gain;
   tin.phase_step = held.phase_step;
+  tin.bias = held.timing_bias;
   tin.phase_write = loop_writes_.phase_write;
   tin.phase_data = loop_writes_.phase_data;
   tin.rail_clear = loop_writes_.rail_clear;
@@ -823,6 +830,9 @@ int LqModel::write_loop_register(uint32_t addr, uint32_t data) {
     case kRegPhaseStep:
       regs_.phase_step = data & 0xF;
       return 0;
+    case kRegTimingBias:
+      regs_.timing_bias = sign_extend(data, kTimingBiasWidth);
+      return 0;
     case kRegPhaseCode:
       if (dp || (ctl_.run_t && !(regs_.timing_ctrl & kTimingHold))) return 1;
       loop_writes_.phase_write = true;
@@ -1031,6 +1041,9 @@ bool LqModel::read_loop_register(uint32_t addr, uint32_t& value, Out& out) {
       break;
     case kRegPhaseStep:
       value = static_cast<uint32_t>(regs_.phase_step);
+      break;
+    case kRegTimingBias:
+      value = field(regs_.timing_bias, kTimingBiasWidth);
       break;
     case kRegPhaseCode:
       value = dp ? kPhaseMid : static_cast<uint32_t>(timing_.phase_code());

@@ -79,6 +79,7 @@ constexpr uint32_t kRegPhaseStep   = 0x288;
 constexpr uint32_t kRegPhaseCode   = 0x28C;
 constexpr uint32_t kRegTimingStatus = 0x290;
 constexpr uint32_t kRegTimingInteg = 0x294;
+constexpr uint32_t kRegTimingBias  = 0x298;
 constexpr uint32_t kRegMonCtrl     = 0x300;
 constexpr uint32_t kRegMonWindow   = 0x304;
 constexpr uint32_t kRegErrPow0Lo   = 0x308;
@@ -141,6 +142,7 @@ constexpr uint32_t kSeqEnable      = 1u << 0;
 constexpr uint32_t kSeqAuto        = 1u << 1;
 constexpr int      kSeqDoneLsb     = 8;
 constexpr uint32_t kSeqFrozen      = 1u << 16;
+constexpr int      kTimingBiasWidth = 12;
 
 constexpr int      kMainPosReset   = 2;
 constexpr int      kGateThreshReset = 2;
@@ -166,6 +168,9 @@ constexpr int      kPhaseStepReset = 1;
 constexpr uint32_t kMonWindowReset = 4096;
 constexpr uint32_t kSeqLenReset[4] = {256, 256, 8192, 2048};
 
+// TIMING_BIAS_RESET of lq_eq_ffe and lq_eq_dfe
+constexpr int      kTimingBiasReset[2] = {0, 0};
+
 enum SeqStep { kSeqIdle = 0, kSeqOffset = 1, kSeqTiming = 2, kSeqFfe = 3, kSeqDfe = 4, kSeqTrack = 5 };
 // clang-format on
 
@@ -185,6 +190,8 @@ inline int sat10(int value) { return saturate(value, -512, 511); }
 
 // PAM4 symbol amplitude of level index
 constexpr int kAmplitude[4] = {-3, -1, 1, 3};
+
+inline int timing_bias_reset(bool dfe) { return kTimingBiasReset[dfe ? 1 : 0]; }
 
 }  // namespace lq
 
@@ -462,6 +469,7 @@ class LqTiming {
     bool halt_t = true;
     uint32_t gain = lq::kTimingGainReset;
     int phase_step = lq::kPhaseStepReset;
+    int bias = 0;              // TIMING_BIAS
     bool phase_write = false;  // accepted PHASE_CODE write
     uint32_t phase_data = 0;
     unsigned rail_clear = 0;  // accepted TIMING_STATUS write, bit k for rail k
@@ -647,7 +655,9 @@ class LqModel {
     bool phase_known = true;
   };
 
-  LqModel(int lanes, bool dfe);
+  // timing_bias_reset is the TIMING_BIAS_RESET parameter of the top
+  LqModel(int lanes, bool dfe) : LqModel(lanes, dfe, lq::timing_bias_reset(dfe)) {}
+  LqModel(int lanes, bool dfe, int timing_bias_reset);
 
   void eval(const In& in, Out& out);
 
@@ -719,6 +729,7 @@ class LqModel {
     uint32_t timing_ctrl = 0;
     uint32_t timing_gain = lq::kTimingGainReset;
     int phase_step = lq::kPhaseStepReset;
+    int timing_bias = 0;
     bool mon_en = false;
     uint32_t mon_window = lq::kMonWindowReset;
     bool prbs_en = false;
@@ -792,6 +803,7 @@ class LqModel {
 
   int lanes_;
   bool dfe_;
+  int timing_bias_reset_;
   uint64_t cycle_ = 0;
   LqDatapath datapath_;
   Registers regs_;

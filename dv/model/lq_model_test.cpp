@@ -552,6 +552,24 @@ void test_timing_arithmetic() {
   integral = 0;
   LqTiming::loop(pa, integral, -3000, 0, 15, 0);
   check(pa == 64 << 12 && integral == 0, "step 0 holds the phase and the integral");
+
+  // TIMING_BIAS adds to the detector sum, so a positive bias raises the code
+  // on a zero sum
+  for (int bias : {40, -40}) {
+    LqTiming timing;
+    LqTiming::In in;
+    in.rst_n = true;
+    in.halt_t = false;
+    in.gain = 0x00F0;
+    in.tim_valid = true;
+    timing.clock(in);
+    in.tim_valid = false;
+    in.bias = bias;
+    timing.clock(in);
+    check(timing.phase_accumulator() == (kPhaseMid << kPhaseFrac) + bias + (bias >> 15) &&
+              timing.integral() == bias,
+          "bias sign " + std::to_string(bias));
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -764,8 +782,12 @@ void test_timing_cycles(bool dfe) {
   d.reset();
   d.los_off(rng);
   check(d.read(kRegTimingGain) == 0xE3C2 && d.read(kRegPhaseStep) == 1 &&
-            d.read(kRegPhaseCode) == 64 && d.read(kRegTimingInteg) == 0,
+            d.read(kRegPhaseCode) == 64 && d.read(kRegTimingInteg) == 0 &&
+            d.read(kRegTimingBias) == static_cast<uint32_t>(timing_bias_reset(dfe)),
         "timing reset values" + tag);
+  check(!d.write(kRegTimingBias, 0xF800) && d.read(kRegTimingBias) == 0xFFFFF800u,
+        "TIMING_BIAS sign-extended" + tag);
+  d.write(kRegTimingBias, 0);
 
   d.write(kRegTimingGain, 0x00F0);
   d.write(kRegPhaseStep, 15);

@@ -79,7 +79,7 @@ bool LqTiming::clock(const In& in) {
     const int shift = token_track_ ? 8 : 0;
     const int kp = (in.gain >> shift) & 15;
     const int ki = (in.gain >> (shift + 4)) & 15;
-    const unsigned rail = loop(pa_, integral_, ted_, kp, ki, in.phase_step);
+    const unsigned rail = loop(pa_, integral_, ted_ + in.bias, kp, ki, in.phase_step);
     rails_ |= rail;
     event_ = rail != 0;
   }
