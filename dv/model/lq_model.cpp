@@ -124,6 +124,7 @@ void LqModel::datapath_reset() {
   los_state_ = true;
   los_pin_ = true;
   los_changes_.clear();
+  los_windows_.clear();
   los_words_ = 0;
   los_count_ = 0;
   sat_base_ = 0;
@@ -230,6 +231,7 @@ void LqModel::eval(const In& in, Out& out) {
                                held.timing_ctrl, los_pin_, dfe_);
   loop_writes_ = LoopWrites();
   if (loop_unknown_) irq_unknown_ |= (1u << kIrqPhaseRail) | (1u << kIrqSeqDone);
+  judge_los(held);
 
   // Port outputs
   out = Out();
@@ -469,22 +471,14 @@ void LqModel::accept_word(const std::vector<int>& raw) {
     raise_irq(kIrqSat, now + 2, now + 7);
   }
 
-  // Loss of signal
+  // Loss of signal, judged three cycles later
   uint32_t loud = 0;
   for (int n = 0; n < lanes_; ++n)
     if (std::abs(word.trimmed[n]) >= regs_.los_level) ++loud;
   ++los_words_;
   los_count_ += loud;
   if (los_words_ >= static_cast<uint32_t>(regs_.los_window)) {
-    if (los_state_ && los_count_ >= regs_.los_off) {
-      los_state_ = false;
-      los_changes_.push_back({now + kLosDelay, false});
-      raise_irq(kIrqLosClear, now + kLosDelay, now + kLosDelay + 2);
-    } else if (!los_state_ && los_count_ < regs_.los_on) {
-      los_state_ = true;
-      los_changes_.push_back({now + kLosDelay, true});
-      raise_irq(kIrqLosSet, now + kLosDelay, now + kLosDelay + 2);
-    }
+    los_windows_.push_back({now, los_count_});
     los_words_ = 0;
     los_count_ = 0;
   }
@@ -607,6 +601,24 @@ void LqModel::start_calibration() {
 bool LqModel::cal_uncertain() const {
   if (cal_busy_ && cal_left_ <= 4) return true;
   return cal_ended_ && cycle_ <= cal_end_cycle_ + 10;
+}
+
+// Windows ended three cycles ago meet LOS_ON and LOS_OFF as held now
+void LqModel::judge_los(const Registers& held) {
+  while (!los_windows_.empty() && los_windows_.front().cycle + kLosJudgeDelay <= cycle_) {
+    const LosWindow window = los_windows_.front();
+    los_windows_.pop_front();
+    const uint64_t change = window.cycle + kLosDelay;
+    if (los_state_ && window.count >= held.los_off) {
+      los_state_ = false;
+      los_changes_.push_back({change, false});
+      raise_irq(kIrqLosClear, change + 1, change + 1);
+    } else if (!los_state_ && window.count < held.los_on) {
+      los_state_ = true;
+      los_changes_.push_back({change, true});
+      raise_irq(kIrqLosSet, change + 1, change + 1);
+    }
+  }
 }
 
 void LqModel::sat_range(uint64_t access, uint32_t& low, uint32_t& high) const {

@@ -33,6 +33,7 @@ constexpr int kPhaseAccMax = (1 << 19) - 1;
 constexpr int kHistBins = 64;
 constexpr int kPrbsLockRun = 4;
 constexpr int kPrbsDelay = 4;
+constexpr int kLosJudgeDelay = 3;  // LOS_ON and LOS_OFF as held in last word + 3
 
 // clang-format off
 constexpr uint32_t kRegId          = 0x000;
@@ -780,6 +781,11 @@ class LqModel {
     std::vector<uint8_t> levels;
   };
 
+  struct LosWindow {
+    uint64_t cycle;  // port cycle of the last word
+    uint32_t count;
+  };
+
   void hard_reset_registers();
   void datapath_reset();
   void cold_start();
@@ -795,6 +801,7 @@ class LqModel {
   void sat_range(uint64_t access, uint32_t& low, uint32_t& high) const;
   void commit_shadow(bool gate_enable, int gate_thresh);
   void start_calibration();
+  void judge_los(const Registers& held);
   void run_loops(const Registers& held, uint32_t held_gated);
   void run_prbs(const Registers& held);
   bool read_loop_register(uint32_t addr, uint32_t& value, Out& out);
@@ -869,6 +876,7 @@ class LqModel {
   bool los_state_ = true;
   bool los_pin_ = true;
   std::deque<std::pair<uint64_t, bool>> los_changes_;
+  std::deque<LosWindow> los_windows_;  // ended, not judged yet
   uint32_t los_words_ = 0;
   uint32_t los_count_ = 0;
 

@@ -392,6 +392,25 @@ void test_calibration_blocks() {
   check(u.out.prdata_mask == 0, "trims not compared after blocks");
 }
 
+// LOS_ON written in cycle c applies to windows whose last word is on the
+// port in c - 2 or later
+void test_los_write_cycle() {
+  for (int back = 1; back <= 3; ++back) {
+    std::mt19937 rng(61);
+    Driver d(20, false);
+    d.reset();
+    d.los_off(rng);
+    for (int& x : d.samples) x = 30;
+    d.valid = true;
+    const uint64_t t = d.model.cycle();
+    d.step();
+    d.valid = false;
+    d.write_at(t + back, kRegLosOn, 1000);
+    d.idle_until(t + 8);
+    check(d.model.los() == (back <= 2), "LOS_ON write at t + " + std::to_string(back));
+  }
+}
+
 // ----------------------------------------------------------------------------
 // Adaptation arithmetic
 // ----------------------------------------------------------------------------
@@ -881,12 +900,13 @@ void test_sequencer_cycles(bool dfe) {
   check(d.read(kRegSeqState) == (kSeqTrack | (dfe ? 15u : 7u) << kSeqDoneLsb), "DONE bits" + tag);
   check(d.model.loops_exact(), "sequencing exact" + tag);
 
-  // Loss of signal freezes, and the restart step is TIMING
+  // Loss of signal freezes, and the restart step is TIMING. Two windows meet
+  // the high LOS_ON, so los rises and falls again.
   d.write(kRegLosOn, 1000000);
+  d.write(kRegLosOn, 0);
   uint64_t rise = 0;
   bool value = false;
   for (int i = 0; i < 20 && !d.model.next_los_change(rise, value); ++i) d.step();
-  d.write(kRegLosOn, 0);
   check(value, "los rises" + tag);
   d.idle_until(rise);
   check(!d.model.sequencer().frozen(), "not frozen in the cycle los rises" + tag);
@@ -1079,6 +1099,7 @@ int main() {
   test_calibration_blocks();
   test_sequencer_los_start();
   test_sequencer_uncertain_end();
+  test_los_write_cycle();
   for (uint32_t seed = 1; seed <= 20; ++seed) {
     test_calibration(20, 6000, 10, seed);
     test_calibration(160, 1000, 10, seed);
