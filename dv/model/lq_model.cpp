@@ -132,11 +132,13 @@ void LqModel::datapath_reset() {
   sat_cleared_ = false;
   sat_recent_.clear();
   cal_busy_ = false;
+  cal_taking_ = false;
   cal_left_ = 0;
-  cal_ended_ = false;
-  cal_watch_ = false;
+  cal_recent_.clear();
+  trim_changes_.clear();
+  std::fill(trim_next_, trim_next_ + kSubAdc, 0);
+  cal_zero_ = false;
   trims_unknown_ = false;
-  dp_unknown_ = false;
   pending_ = false;
   pending_applied_ = false;
   visible_updates_.clear();
@@ -172,12 +174,6 @@ void LqModel::cold_start() {
   pending_ = false;
   pending_applied_ = false;
   visible_updates_.clear();
-}
-
-void LqModel::resync_trims(const int trims[kSubAdc]) {
-  for (int k = 0; k < kSubAdc; ++k) datapath_.set_trim(k, trims[k]);
-  trims_unknown_ = false;
-  dp_unknown_ = true;  // the history still holds samples of uncertain trims
 }
 
 // ----------------------------------------------------------------------------
@@ -220,6 +216,13 @@ void LqModel::eval(const In& in, Out& out) {
     ++mon_count_;
     mon_copies_.pop_front();
   }
+
+  // Calibration results due in this cycle
+  while (!trim_changes_.empty() && trim_changes_.front().cycle <= now) {
+    datapath_.set_trim(trim_changes_.front().sub, trim_changes_.front().value);
+    trim_changes_.pop_front();
+  }
+  if (cal_busy_ && !cal_taking_ && now >= cal_busy_until_) cal_busy_ = false;
 
   // State held in this cycle
   const Registers held = regs_;
@@ -450,8 +453,7 @@ void LqModel::accept_word(const std::vector<int>& raw) {
   word.index = word_index_++;
   datapath_.process(raw, word);
   word.tag = static_cast<int>(commit_count_ & 3);
-  word.known = !trims_unknown_ && !dp_unknown_ && !loop_unknown_;
-  dp_unknown_ = false;
+  word.known = !trims_unknown_ && !loop_unknown_;
   const uint64_t out_cycle = now + static_cast<uint64_t>(latency());
   outputs_.push_back({out_cycle, true, word.known, word.levels});
 
@@ -484,45 +486,16 @@ void LqModel::accept_word(const std::vector<int>& raw) {
   }
 
   // Calibration
-  if (cal_ended_ && now > cal_end_cycle_ + 10) cal_watch_ = false;
-  if (cal_busy_ || cal_watch_) {
-    int64_t sums[kSubAdc] = {};
-    uint32_t counts[kSubAdc] = {};
-    for (int n = 0; n < lanes_; ++n) {
-      const int k = (phase_before + n) % kSubAdc;
-      sums[k] += word.trimmed[n];
-      ++counts[k];
-      cal_magnitude_[k] += static_cast<uint64_t>(std::abs(word.trimmed[n]));
-    }
-
-    // Trims are exact while no block that the engine may form, whichever
-    // words it takes at its start and end, can give a correction
-    const uint64_t block = uint64_t(1) << cal_shift_;
-    const uint64_t margin = 8 * ((lanes_ + kSubAdc - 1) / kSubAdc);
-    const uint64_t moves = cal_shift_ ? uint64_t(1) << (cal_shift_ - 1) : 1;
-    for (int k = 0; k < kSubAdc; ++k) {
-      cal_total_[k] += counts[k];
-      if (cal_total_[k] + margin >= block && cal_magnitude_[k] >= moves) trims_unknown_ = true;
-    }
-
-    if (cal_busy_) {
-      for (int k = 0; k < kSubAdc; ++k) {
-        cal_sum_[k] += sums[k];
-        cal_count_[k] += counts[k];
-        if (cal_count_[k] < block) continue;
-        datapath_.set_trim(k, calibration_trim(datapath_.trim(k), cal_sum_[k], cal_shift_));
-        cal_sum_[k] = 0;
-        cal_count_[k] = 0;
-      }
-      if (--cal_left_ == 0) {
-        cal_busy_ = false;
-        cal_ended_ = true;
-        cal_watch_ = true;
-        cal_end_cycle_ = now;
-        raise_irq(kIrqCalDone, now + 1, now + 10);
-      }
-    }
+  CalWord taken;
+  taken.cycle = now;
+  for (int n = 0; n < lanes_; ++n) {
+    const int k = (phase_before + n) % kSubAdc;
+    taken.sum[k] += word.trimmed[n];
+    ++taken.count[k];
   }
+  if (cal_taking_) calibration_word(taken);
+  while (!cal_recent_.empty() && cal_recent_.front().cycle + kCalBack < now) cal_recent_.pop_front();
+  cal_recent_.push_back(taken);
 
   if (word_hook_) word_hook_(word);
   flight_.push_back({std::move(word), 0});
@@ -573,34 +546,68 @@ void LqModel::commit_shadow(bool gate_enable, int gate_thresh) {
   pending_applied_ = false;
 }
 
-// floor((a + 2^(S-1)) / 2^S), and no rounding term for S = 0
-int LqModel::calibration_trim(int trim, int64_t sum, int shift) {
+// 0 inside the dead band of one LSB, else floor((a + 2^(S-1)) / 2^S), with
+// no rounding term for S = 0
+int LqModel::calibration_step(int64_t sum, int shift) {
+  const int64_t block = int64_t(1) << shift;
+  if (sum > -block && sum < block) return 0;
   const int64_t half = shift ? int64_t(1) << (shift - 1) : 0;
   const int64_t step = (sum + half) >> shift;
-  const int64_t next = trim + step;
-  return static_cast<int>(next < -64 ? -64 : (next > 63 ? 63 : next));
+  return static_cast<int>(step < -128 ? -128 : (step > 127 ? 127 : step));
 }
 
+int LqModel::calibration_trim(int trim, int64_t sum, int shift) {
+  return sat7(trim + calibration_step(sum, shift));
+}
+
+// The run takes the words of the three cycles before its start as well
 void LqModel::start_calibration() {
+  const uint64_t now = cycle_;
   cal_busy_ = true;
+  cal_taking_ = true;
   cal_left_ = regs_.cal_words;
   cal_shift_ = regs_.cal_shift;
-  cal_ended_ = false;
-  cal_watch_ = false;
+  cal_zero_ = false;
   std::fill(cal_sum_, cal_sum_ + kSubAdc, 0);
   std::fill(cal_count_, cal_count_ + kSubAdc, 0);
-  std::fill(cal_total_, cal_total_ + kSubAdc, 0);
-  std::fill(cal_magnitude_, cal_magnitude_ + kSubAdc, 0);
   if (cal_left_ == 0) {
     cal_busy_ = false;
-    cal_ended_ = true;
-    cal_end_cycle_ = cycle_;
+    cal_taking_ = false;
+    cal_zero_ = true;
+    cal_zero_cycle_ = now;
+    irq_unknown_ |= 1u << kIrqCalDone;
+    return;
+  }
+  for (const CalWord& word : cal_recent_)
+    if (cal_taking_ && word.cycle + kCalBack >= now) calibration_word(word);
+}
+
+// One word of a run. A correction is relative to the trim after every
+// earlier correction, which may not have reached the datapath yet.
+void LqModel::calibration_word(const CalWord& word) {
+  const uint32_t block = uint32_t(1) << cal_shift_;
+  for (int k = 0; k < kSubAdc; ++k) {
+    cal_sum_[k] += word.sum[k];
+    cal_count_[k] += word.count[k];
+    if (cal_count_[k] < block) continue;
+    const int step = calibration_step(cal_sum_[k], cal_shift_);
+    if (step) {
+      trim_next_[k] = sat7(trim_next_[k] + step);
+      trim_changes_.push_back({word.cycle + kCalTrimDelay, k, trim_next_[k]});
+    }
+    cal_sum_[k] = 0;
+    cal_count_[k] = 0;
+  }
+
+  if (--cal_left_ == 0) {
+    cal_taking_ = false;
+    cal_busy_until_ = word.cycle + kCalBusyDelay;
+    raise_irq(kIrqCalDone, cal_busy_until_ + 1, cal_busy_until_ + 1);
   }
 }
 
 bool LqModel::cal_uncertain() const {
-  if (cal_busy_ && cal_left_ <= 4) return true;
-  return cal_ended_ && cycle_ <= cal_end_cycle_ + 10;
+  return cal_zero_ && cycle_ <= cal_zero_cycle_ + 10;
 }
 
 // Windows ended three cycles ago meet LOS_ON and LOS_OFF as held now
@@ -737,7 +744,10 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
     }
     if (cal_uncertain()) known = false;
     int first = static_cast<int>((addr - kRegTrim0) / 4) * 4;
-    for (int b = 0; b < 4; ++b) datapath_.set_trim(first + b, sign_extend(data >> (8 * b), 7));
+    for (int b = 0; b < 4; ++b) {
+      trim_next_[first + b] = sign_extend(data >> (8 * b), 7);
+      datapath_.set_trim(first + b, trim_next_[first + b]);
+    }
     return false;
   }
 
@@ -762,7 +772,7 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
       if ((data & 0xF) > static_cast<uint32_t>(kCalShiftMax)) return true;
       regs_.cal_shift = data & 0xF;
       // Whether a running engine sees the new value is not specified
-      if (cal_busy_ && regs_.cal_shift != cal_shift_) trims_unknown_ = true;
+      if (cal_taking_ && regs_.cal_shift != cal_shift_) trims_unknown_ = true;
       return false;
     case kRegMainPos:
       if ((data & 7) < 1 || (data & 7) > 4) return true;

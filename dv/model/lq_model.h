@@ -33,6 +33,9 @@ constexpr int kPhaseAccMax = (1 << 19) - 1;
 constexpr int kHistBins = 64;
 constexpr int kPrbsLockRun = 4;
 constexpr int kPrbsDelay = 4;
+constexpr int kCalBack = 3;        // a run takes words from its start cycle - 3
+constexpr int kCalTrimDelay = 4;   // a correction applies from the block's last word + 4
+constexpr int kCalBusyDelay = 5;   // CAL_BUSY reads 0 from the run's last word + 5
 constexpr int kLosJudgeDelay = 3;  // LOS_ON and LOS_OFF as held in last word + 3
 
 // clang-format off
@@ -221,7 +224,7 @@ struct LqWord {
   int previous_level = 0;  // last level of the previous valid word
   int tag = 0;
   int main_pos = 0;
-  bool known = true;  // false while trims are uncertain (calibration)
+  bool known = true;  // false while trims or loops are not exactly known
 };
 
 // ----------------------------------------------------------------------------
@@ -289,7 +292,7 @@ class LqDatapath {
 //                         register masks follow it
 // Pure arithmetic: LqAdapt::round_param, saturate_acc, sign, update;
 // LqTiming::detector, loop; LqMonitor::hist_bin, prbs_checks, prbs_word;
-// LqModel::calibration_trim.
+// LqModel::calibration_step, calibration_trim.
 
 // Effective controls of one cycle
 struct LqControls {
@@ -665,15 +668,13 @@ class LqModel {
   // Word hook: every accepted word after equalization (z, y_hat, levels)
   void set_word_hook(std::function<void(const LqWord&)> hook) { word_hook_ = std::move(hook); }
 
-  // Trims taken over after calibration. Words from the next valid word on
-  // are compared again.
-  void resync_trims(const int trims[lq::kSubAdc]);
-
   uint64_t cycle() const { return cycle_; }
   int latency() const { return dfe_ ? lq::kLatDfe : lq::kLatFfe; }
   bool dp_reset_active() const { return dp_active_; }
   bool los() const { return los_state_; }
   bool cal_busy() const { return cal_busy_; }
+  // Trim of a sub-ADC for the word on the port in this cycle
+  int trim(int sub) const { return datapath_.trim(sub); }
   const LqDatapath& datapath() const { return datapath_; }
   const LqCoefSet& shadow() const { return shadow_; }
   uint32_t commit_count() const { return commit_count_; }
@@ -693,7 +694,8 @@ class LqModel {
   const LqPrbsState& prbs() const { return prbs_; }
   bool prbs_exact() const { return !prbs_unknown_; }
 
-  // New trim after a calibration block with sample sum a
+  // Correction d_k of a calibration block with sample sum a, and the new trim
+  static int calibration_step(int64_t sum, int shift);
   static int calibration_trim(int trim, int64_t sum, int shift);
 
   // Next scheduled change of the los port, if any
@@ -781,6 +783,19 @@ class LqModel {
     std::vector<uint8_t> levels;
   };
 
+  // What one word gives the calibration engine
+  struct CalWord {
+    uint64_t cycle = 0;
+    int64_t sum[lq::kSubAdc] = {};
+    uint32_t count[lq::kSubAdc] = {};
+  };
+
+  struct TrimChange {
+    uint64_t cycle;  // first port cycle whose word uses it
+    int sub;
+    int value;
+  };
+
   struct LosWindow {
     uint64_t cycle;  // port cycle of the last word
     uint32_t count;
@@ -801,6 +816,7 @@ class LqModel {
   void sat_range(uint64_t access, uint32_t& low, uint32_t& high) const;
   void commit_shadow(bool gate_enable, int gate_thresh);
   void start_calibration();
+  void calibration_word(const CalWord& word);
   void judge_los(const Registers& held);
   void run_loops(const Registers& held, uint32_t held_gated);
   void run_prbs(const Registers& held);
@@ -870,7 +886,6 @@ class LqModel {
   // Words in flight and port outputs
   std::deque<Scheduled> outputs_;
   uint64_t word_index_ = 0;
-  bool dp_unknown_ = false;
 
   // Loss of signal
   bool los_state_ = true;
@@ -888,15 +903,17 @@ class LqModel {
   std::deque<std::pair<uint64_t, uint32_t>> sat_recent_;
 
   // Calibration
-  bool cal_busy_ = false;
+  bool cal_busy_ = false;                 // as STATUS.CAL_BUSY reads
+  bool cal_taking_ = false;               // the run still takes words
+  uint64_t cal_busy_until_ = 0;           // first cycle CAL_BUSY reads 0
   uint32_t cal_left_ = 0;
   int cal_shift_ = lq::kCalShiftReset;    // CAL_SHIFT at the start
   int64_t cal_sum_[lq::kSubAdc] = {};     // a_k
   uint32_t cal_count_[lq::kSubAdc] = {};  // n_k
-  uint64_t cal_total_[lq::kSubAdc] = {};  // samples and magnitudes since the start
-  uint64_t cal_magnitude_[lq::kSubAdc] = {};
-  uint64_t cal_end_cycle_ = 0;
-  bool cal_ended_ = false;
-  bool cal_watch_ = false;  // words after the end that the engine may still take
+  std::deque<CalWord> cal_recent_;        // words of the last cycles, for a start
+  std::deque<TrimChange> trim_changes_;
+  int trim_next_[lq::kSubAdc] = {};       // trims after every scheduled change
+  bool cal_zero_ = false;                 // a run of CAL_WORDS 0 ended at once
+  uint64_t cal_zero_cycle_ = 0;
   bool trims_unknown_ = false;
 };

@@ -291,13 +291,27 @@ void test_calibration(int lanes, int words, int shift, uint32_t seed) {
 // Calibration blocks, computed by hand
 // ----------------------------------------------------------------------------
 void test_calibration_arithmetic() {
-  check(LqModel::calibration_trim(0, 2048, 12) == 1 && LqModel::calibration_trim(0, 2047, 12) == 0,
+  // Dead band edges at +-2^S and +-(2^S - 1)
+  for (int shift : {2, 12, 14}) {
+    const int64_t block = int64_t(1) << shift;
+    const std::string tag = " at CAL_SHIFT " + std::to_string(shift);
+    check(LqModel::calibration_step(block - 1, shift) == 0 &&
+              LqModel::calibration_step(-(block - 1), shift) == 0,
+          "dead band keeps +-(2^S - 1)" + tag);
+    check(LqModel::calibration_step(block, shift) == 1 &&
+              LqModel::calibration_step(-block, shift) == -1,
+          "dead band ends at +-2^S" + tag);
+  }
+  check(LqModel::calibration_trim(0, 6143, 12) == 1 && LqModel::calibration_trim(0, 6144, 12) == 2,
         "block mean rounds half up");
-  check(LqModel::calibration_trim(0, -2048, 12) == 0 && LqModel::calibration_trim(0, -2049, 12) == -1,
+  check(LqModel::calibration_trim(0, -6144, 12) == -1 &&
+            LqModel::calibration_trim(0, -6145, 12) == -2,
         "block mean of negative halves");
   check(LqModel::calibration_trim(5, 4096 * 7 + 100, 12) == 12, "trim moves by the mean");
-  check(LqModel::calibration_trim(0, -3, 0) == -3 && LqModel::calibration_trim(2, 1, 1) == 3,
+  check(LqModel::calibration_trim(0, -3, 0) == -3 && LqModel::calibration_trim(2, 0, 0) == 2 &&
+            LqModel::calibration_trim(2, 1, 1) == 2 && LqModel::calibration_trim(2, 2, 1) == 3,
         "shifts 0 and 1");
+
   check(LqModel::calibration_trim(60, 10 << 4, 4) == 63 &&
             LqModel::calibration_trim(-60, -(10 << 4), 4) == -64,
         "trim saturates at -64 and 63");
@@ -307,7 +321,7 @@ void test_calibration_arithmetic() {
 int block_sample(int m) {
   static const int values[16][4] = {
       {1, 2, 3, 0},     {-1, -1, -1, -1}, {-1, -1, 0, 0},   {-1, -1, -1, 0},
-      {1, 1, 0, 0},     {1, 0, 0, 0},     {7, 7, 7, 7},     {0, 0, 0, 0},
+      {1, 1, 1, 0},     {1, 1, 1, 1},     {7, 7, 7, 7},     {0, 0, 0, 0},
       {-64, -64, -64, -64}, {63, 63, 63, 63}, {-2, -2, -2, -1}, {2, 2, 2, 1},
       {20, 20, 20, 20}, {20, 20, 20, 20}, {20, 20, 20, 20}, {20, 20, 20, 20}};
   return values[m % kSubAdc][m / kSubAdc];
@@ -328,7 +342,14 @@ void test_calibration_blocks() {
     d.step();
   }
   d.valid = false;
-  const int expected[kSubAdc] = {2, -1, 0, -1, 1, 0, 7, 0, -64, 63, -2, 2, 0, 0, 0, 0};
+  const uint64_t last = d.model.cycle() - 1;
+  d.idle_until(last + kCalTrimDelay);
+  check(d.model.trim(0) == 0, "trim unchanged up to t + 3");
+  d.step();
+  check(d.model.trim(0) == 2, "trim applies from t + 4");
+  check(d.model.cal_busy(), "CAL_BUSY still 1 in t + 4");
+  d.step();
+  const int expected[kSubAdc] = {2, -1, 0, 0, 0, 1, 7, 0, -64, 63, -2, 2, 0, 0, 0, 0};
   std::string seen;
   bool match = !d.model.cal_busy();
   for (int k = 0; k < kSubAdc; ++k) {
@@ -353,6 +374,7 @@ void test_calibration_blocks() {
   z.valid = true;
   z.step();
   z.valid = false;
+  z.idle_until(z.model.cycle() + kCalBusyDelay);
   check(z.model.datapath().trim(0) == 63 && z.model.datapath().trim(1) == -64 &&
             z.model.datapath().trim(2) == 3 && z.model.datapath().trim(3) == 0 &&
             z.model.datapath().trim(4) == -7 && z.model.datapath().trim(5) == 0,
@@ -381,15 +403,18 @@ void test_calibration_blocks() {
   trims = r.read(kRegTrim0);
   check(trims == 0 && r.out.prdata_mask == 0xFFFFFFFFu, "no block at 20 lanes with reset values");
 
-  // A block that may end moves the trims out of compare
+  // Trims that moved during a run stay exactly known
   Driver u(20, false);
   u.reset();
   u.write(kRegCalWords, 40);
   u.write(kRegCalShift, 4);
   u.write(kRegCmd, kCmdCalStart);
   while (u.model.cal_busy()) u.word(rng);
-  u.read(kRegTrim0);
-  check(u.out.prdata_mask == 0, "trims not compared after blocks");
+  uint32_t moved = 0;
+  for (int k = 0; k < 4; ++k) moved |= (static_cast<uint32_t>(u.model.trim(k)) & 0x7F) << (8 * k);
+  trims = u.read(kRegTrim0);
+  check(u.out.prdata_mask == 0xFFFFFFFFu && trims == moved && moved != 0,
+        "trims compared after blocks");
 }
 
 // LOS_ON written in cycle c applies to windows whose last word is on the
@@ -943,8 +968,8 @@ void test_sequencer_los_start() {
         "OFFSET restarts and calibrates once los falls");
 }
 
-// OFFSET that ends with the calibration leaves SEQ_DONE out of compare
-void test_sequencer_uncertain_end() {
+// OFFSET that ends with the calibration keeps SEQ_DONE in compare
+void test_sequencer_calibration_end() {
   std::mt19937 rng(43);
   Driver d(20, false);
   d.reset();
@@ -961,8 +986,9 @@ void test_sequencer_uncertain_end() {
   d.step();
   d.step();
   d.valid = false;
-  check(d.model.sequencer().step() == kSeqTrack && !d.model.loops_exact() && !d.out.irq_known,
-        "SEQ_DONE not compared after an uncertain OFFSET end");
+  check(d.model.sequencer().step() == kSeqTrack && d.model.loops_exact() && d.out.irq_known &&
+            d.out.irq,
+        "SEQ_DONE compared after an OFFSET that ends with its calibration");
 }
 
 // ----------------------------------------------------------------------------
@@ -1098,7 +1124,7 @@ int main() {
   }
   test_calibration_blocks();
   test_sequencer_los_start();
-  test_sequencer_uncertain_end();
+  test_sequencer_calibration_end();
   test_los_write_cycle();
   for (uint32_t seed = 1; seed <= 20; ++seed) {
     test_calibration(20, 6000, 10, seed);
