@@ -134,10 +134,14 @@ void LqModel::datapath_reset() {
   cal_busy_ = false;
   cal_taking_ = false;
   cal_left_ = 0;
+  cal_ampl_ = 0;
+  cal_ampl_written_ = false;
+  cal_ampl_updates_.clear();
   cal_recent_.clear();
   trim_changes_.clear();
   std::fill(trim_next_, trim_next_ + kSubAdc, 0);
   cal_zero_ = false;
+  seed_now_ = false;
   trims_unknown_ = false;
   pending_ = false;
   pending_applied_ = false;
@@ -222,7 +226,15 @@ void LqModel::eval(const In& in, Out& out) {
     datapath_.set_trim(trim_changes_.front().sub, trim_changes_.front().value);
     trim_changes_.pop_front();
   }
-  if (cal_busy_ && !cal_taking_ && now >= cal_busy_until_) cal_busy_ = false;
+  while (!cal_ampl_updates_.empty() && cal_ampl_updates_.front().first <= now) {
+    cal_ampl_ = cal_ampl_updates_.front().second;
+    cal_ampl_updates_.pop_front();
+  }
+  seed_now_ = false;
+  if (cal_busy_ && !cal_taking_ && now >= cal_busy_until_) {
+    cal_busy_ = false;
+    seed_now_ = cal_ampl_written_;
+  }
 
   // State held in this cycle
   const Registers held = regs_;
@@ -312,6 +324,8 @@ void LqModel::run_loops(const Registers& held, uint32_t held_gated) {
   ain.shadow_write = loop_writes_.shadow_write;
   ain.shadow_index = loop_writes_.shadow_index;
   ain.shadow_data = loop_writes_.shadow_data;
+  ain.seed = seed_now_ && (held.adapt_ctrl & kAdaptSeed) && !ctl_.run_a;
+  ain.seed_ampl = cal_ampl_last_;
   if (at_i2) {
     ain.valid_i2 = true;
     ain.extended = at_i2->word.extended.data();
@@ -492,6 +506,7 @@ void LqModel::accept_word(const std::vector<int>& raw) {
     const int k = (phase_before + n) % kSubAdc;
     taken.sum[k] += word.trimmed[n];
     ++taken.count[k];
+    if (n < kCalAmplLanes) taken.magnitude += static_cast<uint32_t>(std::abs(word.trimmed[n]));
   }
   if (cal_taking_) calibration_word(taken);
   while (!cal_recent_.empty() && cal_recent_.front().cycle + kCalBack < now) cal_recent_.pop_front();
@@ -560,6 +575,10 @@ int LqModel::calibration_trim(int trim, int64_t sum, int shift) {
   return sat7(trim + calibration_step(sum, shift));
 }
 
+int LqModel::amplitude(uint64_t sum) {
+  return static_cast<int>((sum + (uint64_t(1) << (kCalAmplShift - 1))) >> kCalAmplShift);
+}
+
 // The run takes the words of the three cycles before its start as well
 void LqModel::start_calibration() {
   const uint64_t now = cycle_;
@@ -567,6 +586,9 @@ void LqModel::start_calibration() {
   cal_taking_ = true;
   cal_left_ = regs_.cal_words;
   cal_shift_ = regs_.cal_shift;
+  cal_taken_ = 0;
+  cal_ampl_sum_ = 0;
+  cal_ampl_written_ = false;
   cal_zero_ = false;
   std::fill(cal_sum_, cal_sum_ + kSubAdc, 0);
   std::fill(cal_count_, cal_count_ + kSubAdc, 0);
@@ -597,6 +619,16 @@ void LqModel::calibration_word(const CalWord& word) {
     }
     cal_sum_[k] = 0;
     cal_count_[k] = 0;
+  }
+
+  // Amplitude
+  cal_ampl_sum_ += word.magnitude;
+  if (++cal_taken_ % kCalAmplWords == 0) {
+    cal_ampl_last_ = amplitude(cal_ampl_sum_);
+    cal_ampl_written_ = true;
+    cal_ampl_sum_ = 0;
+    cal_ampl_updates_.push_back(
+        {word.cycle + kCalBusyDelay, static_cast<uint32_t>(cal_ampl_last_) | kCalAmplValid});
   }
 
   if (--cal_left_ == 0) {
@@ -995,6 +1027,9 @@ void LqModel::apb_read(uint32_t addr, Out& out) {
       break;
     case kRegCalShift:
       value = static_cast<uint32_t>(regs_.cal_shift);
+      break;
+    case kRegCalAmpl:
+      value = dp ? 0 : cal_ampl_;
       break;
     case kRegMainPos:
       value = static_cast<uint32_t>(regs_.main_pos);

@@ -36,6 +36,9 @@ constexpr int kPrbsDelay = 4;
 constexpr int kCalBack = 3;        // a run takes words from its start cycle - 3
 constexpr int kCalTrimDelay = 4;   // a correction applies from the block's last word + 4
 constexpr int kCalBusyDelay = 5;   // CAL_BUSY reads 0 from the run's last word + 5
+constexpr int kCalAmplWords = 1024;
+constexpr int kCalAmplLanes = 16;
+constexpr int kCalAmplShift = 12;
 constexpr int kLosJudgeDelay = 3;  // LOS_ON and LOS_OFF as held in last word + 3
 
 // clang-format off
@@ -54,6 +57,7 @@ constexpr uint32_t kRegLosOn       = 0x05C;
 constexpr uint32_t kRegLosOff      = 0x060;
 constexpr uint32_t kRegCalWords    = 0x064;
 constexpr uint32_t kRegCalShift    = 0x068;
+constexpr uint32_t kRegCalAmpl     = 0x06C;
 constexpr uint32_t kRegShadowC0    = 0x100;
 constexpr uint32_t kRegShadowH1    = 0x140;
 constexpr uint32_t kRegShadowT0    = 0x144;
@@ -146,6 +150,8 @@ constexpr uint32_t kSeqEnable      = 1u << 0;
 constexpr uint32_t kSeqAuto        = 1u << 1;
 constexpr int      kSeqDoneLsb     = 8;
 constexpr uint32_t kSeqFrozen      = 1u << 16;
+constexpr uint32_t kCalAmplValid   = 1u << 16;
+constexpr uint32_t kCalAmplMask    = 0x1FF;
 constexpr int      kTimingBiasWidth = 12;
 
 constexpr int      kMainPosReset   = 2;
@@ -292,7 +298,7 @@ class LqDatapath {
 //                         register masks follow it
 // Pure arithmetic: LqAdapt::round_param, saturate_acc, sign, update;
 // LqTiming::detector, loop; LqMonitor::hist_bin, prbs_checks, prbs_word;
-// LqModel::calibration_step, calibration_trim.
+// LqAdapt::seed; LqModel::calibration_step, calibration_trim, amplitude.
 
 // Effective controls of one cycle
 struct LqControls {
@@ -351,6 +357,8 @@ class LqAdapt {
     bool shadow_write = false;         // reg_shadow_wr
     int shadow_index = 0;              // 0..14 taps, 15 h1, 16..18 T0..T2
     uint32_t shadow_data = 0;
+    bool seed = false;                 // seed levels and thresholds at this edge
+    int seed_ampl = 0;                 // CAL_AMPL.AMPL of the seed
     bool valid_i2 = false;
     const int* extended = nullptr;  // lanes + 14 trimmed samples of the word at I2
     bool known_i2 = true;           // false: the word is not exactly known
@@ -392,6 +400,7 @@ class LqAdapt {
                      const int thr[lq::kThr], uint32_t steps, bool en_ffe, bool en_h1,
                      bool en_level, int main_pos, uint32_t gated, bool dfe);
   static LqAccumulators cold(const LqAdaptConfig& cfg);
+  static void seed(LqAccumulators& acc, int ampl);
 
   const LqAccumulators& accumulators() const { return acc_; }
   int level(int s) const { return round_param(acc_.level[s], 10); }
@@ -673,6 +682,7 @@ class LqModel {
   bool dp_reset_active() const { return dp_active_; }
   bool los() const { return los_state_; }
   bool cal_busy() const { return cal_busy_; }
+  uint32_t cal_ampl() const { return cal_ampl_; }
   // Trim of a sub-ADC for the word on the port in this cycle
   int trim(int sub) const { return datapath_.trim(sub); }
   const LqDatapath& datapath() const { return datapath_; }
@@ -697,6 +707,8 @@ class LqModel {
   // Correction d_k of a calibration block with sample sum a, and the new trim
   static int calibration_step(int64_t sum, int shift);
   static int calibration_trim(int trim, int64_t sum, int shift);
+  // CAL_AMPL.AMPL from the magnitude sum of 1,024 words
+  static int amplitude(uint64_t sum);
 
   // Next scheduled change of the los port, if any
   bool next_los_change(uint64_t& cycle, bool& value) const {
@@ -788,6 +800,7 @@ class LqModel {
     uint64_t cycle = 0;
     int64_t sum[lq::kSubAdc] = {};
     uint32_t count[lq::kSubAdc] = {};
+    uint32_t magnitude = 0;  // lanes 0 to 15
   };
 
   struct TrimChange {
@@ -910,10 +923,17 @@ class LqModel {
   int cal_shift_ = lq::kCalShiftReset;    // CAL_SHIFT at the start
   int64_t cal_sum_[lq::kSubAdc] = {};     // a_k
   uint32_t cal_count_[lq::kSubAdc] = {};  // n_k
+  uint32_t cal_taken_ = 0;                // words of the run so far
+  uint64_t cal_ampl_sum_ = 0;
+  bool cal_ampl_written_ = false;         // by the running or last run
+  int cal_ampl_last_ = 0;
+  uint32_t cal_ampl_ = 0;                 // CAL_AMPL as read
+  std::deque<std::pair<uint64_t, uint32_t>> cal_ampl_updates_;
   std::deque<CalWord> cal_recent_;        // words of the last cycles, for a start
   std::deque<TrimChange> trim_changes_;
   int trim_next_[lq::kSubAdc] = {};       // trims after every scheduled change
   bool cal_zero_ = false;                 // a run of CAL_WORDS 0 ended at once
   uint64_t cal_zero_cycle_ = 0;
+  bool seed_now_ = false;                 // first cycle with CAL_BUSY at 0 after a run
   bool trims_unknown_ = false;
 };

@@ -33,6 +33,14 @@ LqAccumulators LqAdapt::cold(const LqAdaptConfig& cfg) {
   return acc;
 }
 
+// PAM4 levels of mean magnitude A / 4 LSB through the unity main tap
+void LqAdapt::seed(LqAccumulators& acc, int ampl) {
+  const int level[kLevels] = {sat10(-3 * ampl), sat10(-ampl), sat10(ampl), sat10(3 * ampl)};
+  const int thr[kThr] = {sat10(-2 * ampl), 0, sat10(2 * ampl)};
+  for (int s = 0; s < kLevels; ++s) acc.level[s] = level[s] * (1 << (kAccW - 10));
+  for (int j = 0; j < kThr; ++j) acc.thr[j] = thr[j] * (1 << (kAccW - 10));
+}
+
 void LqAdapt::update(LqAccumulators& acc, const LqSlot* slots, const int levels[kLevels],
                      const int thr[kThr], uint32_t steps, bool en_ffe, bool en_h1, bool en_level,
                      int main_pos, uint32_t gated, bool dfe) {
@@ -268,8 +276,9 @@ void LqAdapt::clock(const In& in, bool accept) {
     entries_.push_back(entry);
   }
 
-  // Cold start, then software writes, which win over it
+  // Cold start or seed, then software writes, which win over both
   if (cold_start) acc_ = cold(in.cfg);
+  if (in.seed) seed(acc_, in.seed_ampl);
   if (in.shadow_write) {
     const int index = in.shadow_index;
     if (index < kTaps)

@@ -312,6 +312,12 @@ void test_calibration_arithmetic() {
             LqModel::calibration_trim(2, 1, 1) == 2 && LqModel::calibration_trim(2, 2, 1) == 3,
         "shifts 0 and 1");
 
+  // Amplitude: floor((sum + 2^11) / 2^12)
+  check(LqModel::amplitude(2047) == 0 && LqModel::amplitude(2048) == 1 &&
+            LqModel::amplitude(6143) == 1 && LqModel::amplitude(6144) == 2,
+        "amplitude rounds half up");
+  check(LqModel::amplitude(uint64_t(kCalAmplWords) * kCalAmplLanes * 64) == 256,
+        "amplitude of full scale");
   check(LqModel::calibration_trim(60, 10 << 4, 4) == 63 &&
             LqModel::calibration_trim(-60, -(10 << 4), 4) == -64,
         "trim saturates at -64 and 63");
@@ -417,6 +423,75 @@ void test_calibration_blocks() {
         "trims compared after blocks");
 }
 
+// ----------------------------------------------------------------------------
+// Calibration run words, CAL_BUSY, amplitude and seed
+// ----------------------------------------------------------------------------
+void test_calibration_cycles(bool dfe) {
+  const std::string tag = dfe ? " dfe" : " ffe";
+  std::mt19937 rng(dfe ? 53 : 51);
+  Driver d(20, dfe);
+  d.reset();
+  d.write(kRegCalWords, kCalAmplWords);
+
+  // Words from c - 3 belong to the run; the word at c - 4 does not
+  uint32_t start = kCmdCalStart;
+  d.valid = true;
+  for (int& x : d.samples) x = 30;
+  d.step();
+  for (int& x : d.samples) x = 0;
+  d.step();
+  d.step();
+  d.step(true, false, true, kRegCmd, start);
+  d.valid = false;
+  d.step(true, true, true, kRegCmd, start);
+  const uint64_t c = d.model.cycle() - 1;
+  check(!d.out.pslverr, "CAL_START accepted" + tag);
+  check(d.read_at(c + 2, kRegStatus) & kStatusCalBusy, "CAL_BUSY 1 after the start" + tag);
+
+  // The other words of the run have magnitude 5
+  for (int& x : d.samples) x = 5;
+  d.valid = true;
+  uint64_t last = 0;
+  for (int w = 0; w < kCalAmplWords - 3; ++w) last = d.model.cycle(), d.step();
+  d.valid = false;
+  d.idle_until(last + kCalBusyDelay);
+  check(d.model.cal_busy() && d.model.cal_ampl() == 0, "CAL_BUSY and CAL_AMPL held in t + 4" + tag);
+  d.step();
+  const uint32_t ampl = LqModel::amplitude(uint64_t(kCalAmplWords - 3) * 16 * 5);
+  check(!d.model.cal_busy() && d.model.cal_ampl() == (ampl | kCalAmplValid),
+        "CAL_BUSY and CAL_AMPL in t + 5" + tag,
+        std::to_string(d.model.cal_ampl()) + " expected " + std::to_string(ampl | kCalAmplValid));
+  check(ampl == 20 && d.read(kRegCalAmpl) == (ampl | kCalAmplValid),
+        "CAL_AMPL of words of magnitude 5" + tag);
+
+  // Seed at the end of t + 5, with ADAPT_CTRL.SEED at its reset value 1
+  check(d.read(kRegLevel0) == static_cast<uint32_t>(-60) && d.read(kRegLevel0 + 8) == 20 &&
+            d.model.adapt().threshold(2) == 40,
+        "levels and thresholds seeded" + tag);
+  check(d.read(kRegShadowT0 + 8) == static_cast<uint32_t>(kThreshInitReset[2]),
+        "seed leaves the shadow set" + tag);
+
+  // SEED at 0, run_a at 1 or a short run: no seed
+  auto seeded = [&](uint32_t adapt_ctrl, uint32_t words) {
+    Driver e(20, dfe);
+    e.reset();
+    e.write(kRegCalWords, words);
+    e.write(kRegAdaptCtrl, adapt_ctrl);
+    e.write(kRegCmd, kCmdCalStart);
+    for (int& x : e.samples) x = 5;
+    e.valid = true;
+    while (e.model.cal_busy()) e.step();
+    e.valid = false;
+    e.step();
+    return e.model.adapt().level(0) != kLevelInitReset[0];
+  };
+  check(seeded(kAdaptCtrlReset, kCalAmplWords), "seed with the reset ADAPT_CTRL" + tag);
+  check(!seeded(kAdaptCtrlReset & ~kAdaptSeed, kCalAmplWords), "no seed with SEED at 0" + tag);
+  check(!seeded(kAdaptCtrlReset | kAdaptRun | kAdaptFreeze, kCalAmplWords),
+        "no seed with run_a at 1" + tag);
+  check(!seeded(kAdaptCtrlReset, kCalAmplWords - 1), "no seed after a run of 1,023 words" + tag);
+}
+
 // LOS_ON written in cycle c applies to windows whose last word is on the
 // port in c - 2 or later
 void test_los_write_cycle() {
@@ -460,6 +535,23 @@ void test_adapt_arithmetic() {
   check(cold.coef[3] == 128 * 8192 && cold.coef[2] == 0 && cold.thr[0] == -200 * 4096 &&
             cold.level[3] == 300 * 4096 && cold.h1 == 0,
         "cold start");
+
+  // Seed, saturating from A = 171
+  LqAccumulators seeded;
+  LqAdapt::seed(seeded, 170);
+  check(seeded.level[3] == 510 * 4096 && seeded.level[0] == -510 * 4096 &&
+            seeded.level[1] == -170 * 4096 && seeded.level[2] == 170 * 4096 &&
+            seeded.thr[0] == -340 * 4096 && seeded.thr[1] == 0 && seeded.thr[2] == 340 * 4096,
+        "seed at A = 170");
+  LqAdapt::seed(seeded, 171);
+  check(seeded.level[3] == 511 * 4096 && seeded.level[0] == -512 * 4096 &&
+            seeded.thr[2] == 342 * 4096,
+        "seed saturates at A = 171");
+  LqAdapt::seed(seeded, 256);
+  check(seeded.level[3] == 511 * 4096 && seeded.level[0] == -512 * 4096 &&
+            seeded.level[1] == -256 * 4096 && seeded.thr[0] == -512 * 4096 &&
+            seeded.thr[2] == 511 * 4096,
+        "seed at A = 256");
 
   // Ten slots at level 2 with y = 10: e = 10 - 128 < 0 on every lane
   LqSlot slots[kAdaptLanes];
@@ -1125,6 +1217,8 @@ int main() {
   test_calibration_blocks();
   test_sequencer_los_start();
   test_sequencer_calibration_end();
+  test_calibration_cycles(false);
+  test_calibration_cycles(true);
   test_los_write_cycle();
   for (uint32_t seed = 1; seed <= 20; ++seed) {
     test_calibration(20, 6000, 10, seed);
