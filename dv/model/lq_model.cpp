@@ -140,7 +140,6 @@ void LqModel::datapath_reset() {
   cal_recent_.clear();
   trim_changes_.clear();
   std::fill(trim_next_, trim_next_ + kSubAdc, 0);
-  cal_zero_ = false;
   seed_now_ = false;
   trims_unknown_ = false;
   pending_ = false;
@@ -408,7 +407,6 @@ void LqModel::run_loops(const Registers& held, uint32_t held_gated) {
   sin.cal_busy = held_cal_busy_;
   LqSequencer::Out sout;
   seq_.outputs(sin, sout);
-  if (seq_.offset_waits_on_cal(sin) && cal_uncertain()) loop_unknown_ = true;
   if (trims_unknown_ && rst_n && (seq_.step() != kSeqIdle || ctl_.run_a || ctl_.run_t))
     loop_unknown_ = true;
   if (sout.cal_start && !cal_busy_) start_calibration();
@@ -561,11 +559,11 @@ void LqModel::commit_shadow(bool gate_enable, int gate_thresh) {
   pending_applied_ = false;
 }
 
-// 0 inside the dead band of one LSB, else floor((a + 2^(S-1)) / 2^S), with
+// 0 inside the dead band of 3/4 LSB, else floor((a + 2^(S-1)) / 2^S), with
 // no rounding term for S = 0
 int LqModel::calibration_step(int64_t sum, int shift) {
-  const int64_t block = int64_t(1) << shift;
-  if (sum > -block && sum < block) return 0;
+  const int64_t magnitude = sum < 0 ? -sum : sum;
+  if (4 * magnitude < 3 * (int64_t(1) << shift)) return 0;
   const int64_t half = shift ? int64_t(1) << (shift - 1) : 0;
   const int64_t step = (sum + half) >> shift;
   return static_cast<int>(step < -128 ? -128 : (step > 127 ? 127 : step));
@@ -589,15 +587,14 @@ void LqModel::start_calibration() {
   cal_taken_ = 0;
   cal_ampl_sum_ = 0;
   cal_ampl_written_ = false;
-  cal_zero_ = false;
   std::fill(cal_sum_, cal_sum_ + kSubAdc, 0);
   std::fill(cal_count_, cal_count_ + kSubAdc, 0);
+
+  // CAL_WORDS 0: CAL_BUSY reads 1 in the cycle after the start only
   if (cal_left_ == 0) {
-    cal_busy_ = false;
     cal_taking_ = false;
-    cal_zero_ = true;
-    cal_zero_cycle_ = now;
-    irq_unknown_ |= 1u << kIrqCalDone;
+    cal_busy_until_ = now + 2;
+    raise_irq(kIrqCalDone, now + 3, now + 3);
     return;
   }
   for (const CalWord& word : cal_recent_)
@@ -636,10 +633,6 @@ void LqModel::calibration_word(const CalWord& word) {
     cal_busy_until_ = word.cycle + kCalBusyDelay;
     raise_irq(kIrqCalDone, cal_busy_until_ + 1, cal_busy_until_ + 1);
   }
-}
-
-bool LqModel::cal_uncertain() const {
-  return cal_zero_ && cycle_ <= cal_zero_cycle_ + 10;
 }
 
 // Windows ended three cycles ago meet LOS_ON and LOS_OFF as held now
@@ -707,10 +700,7 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
       if (loop_unknown_) known = false;
     }
     if (data & kCmdSatClear) refused |= dp;
-    if (data & kCmdCalStart) {
-      refused |= dp || cal_busy_;
-      if (cal_uncertain()) known = false;
-    }
+    if (data & kCmdCalStart) refused |= dp || cal_busy_;
     if (data & kCmdGateClear) refused |= dp;
     if (data & kCmdPrbsClear) refused |= dp;
     if (data & kCmdSeqStart) refused |= dp || !(regs_.seq_ctrl & kSeqEnable);
@@ -731,10 +721,7 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
       sat_base_ = 0;
       sat_recent_.clear();
     }
-    if (data & kCmdCalStart) {
-      start_calibration();
-      if (!cal_busy_) known = false;
-    }
+    if (data & kCmdCalStart) start_calibration();
     if (data & kCmdGateClear) loop_writes_.gate_clear = true;
     if (data & kCmdPrbsClear) loop_writes_.prbs_clear = true;
     if (data & kCmdSeqStart) loop_writes_.seq_start = true;
@@ -770,11 +757,7 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
   }
 
   if (in_block(addr, kRegTrim0, 4)) {
-    if (dp || cal_busy_) {
-      if (cal_uncertain()) known = false;
-      return true;
-    }
-    if (cal_uncertain()) known = false;
+    if (dp || cal_busy_) return true;
     int first = static_cast<int>((addr - kRegTrim0) / 4) * 4;
     for (int b = 0; b < 4; ++b) {
       trim_next_[first + b] = sign_extend(data >> (8 * b), 7);
@@ -1000,7 +983,6 @@ void LqModel::apb_read(uint32_t addr, Out& out) {
               (dp ? kStatusDpReset : 0) | (pending_now() ? kStatusPending : 0) |
               ((visible_count_ & 3) << kStatusTagLsb) | (ctl_.run_a ? kStatusAdaptRun : 0) |
               (ctl_.run_t ? kStatusTimingRun : 0);
-      if (cal_uncertain()) out.prdata_mask &= ~kStatusCalBusy;
       if (trims_unknown_) out.prdata_mask &= ~kStatusLos;
       if (loop_unknown_) out.prdata_mask &= ~(kStatusPending | (3u << kStatusTagLsb));
       break;

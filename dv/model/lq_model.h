@@ -613,8 +613,6 @@ class LqSequencer {
   bool frozen() const { return frozen_; }
   uint32_t word_count() const { return count_; }
   bool cal_started() const { return cal_started_; }
-  // The step would end in this cycle if calibration were idle
-  bool offset_waits_on_cal(const In& in) const;
 
  private:
   void enter(int step);
@@ -825,7 +823,6 @@ class LqModel {
   void raise_loop_irq(int bit, uint64_t cycle);
   void update_irq(uint64_t now);
   bool pending_now() const;
-  bool cal_uncertain() const;
   void sat_range(uint64_t access, uint32_t& low, uint32_t& high) const;
   void commit_shadow(bool gate_enable, int gate_thresh);
   void start_calibration();
@@ -932,8 +929,6 @@ class LqModel {
   std::deque<CalWord> cal_recent_;        // words of the last cycles, for a start
   std::deque<TrimChange> trim_changes_;
   int trim_next_[lq::kSubAdc] = {};       // trims after every scheduled change
-  bool cal_zero_ = false;                 // a run of CAL_WORDS 0 ended at once
-  uint64_t cal_zero_cycle_ = 0;
   bool seed_now_ = false;                 // first cycle with CAL_BUSY at 0 after a run
   bool trims_unknown_ = false;
 };

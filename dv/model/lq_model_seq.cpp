@@ -56,12 +56,6 @@ void LqSequencer::outputs(const In& in, Out& out) const {
                   !in.cal_busy;
 }
 
-bool LqSequencer::offset_waits_on_cal(const In& in) const {
-  if (!in.rst_n || !in.enable || step_ != kSeqOffset || frozen_ || in.los) return false;
-  if (!cal_started_) return true;
-  return count_ + (in.valid_i1 ? 1 : 0) >= in.length[0];
-}
-
 bool LqSequencer::clock(const In& in) {
   if (!in.rst_n) {
     enter(kSeqIdle);

@@ -291,16 +291,23 @@ void test_calibration(int lanes, int words, int shift, uint32_t seed) {
 // Calibration blocks, computed by hand
 // ----------------------------------------------------------------------------
 void test_calibration_arithmetic() {
-  // Dead band edges at +-2^S and +-(2^S - 1)
+  // Dead band of 3/4 LSB: edges at +-3 x 2^(S-2), and +-2^S and
+  // +-(2^S - 1) outside it
   for (int shift : {2, 12, 14}) {
     const int64_t block = int64_t(1) << shift;
+    const int64_t edge = 3 * block / 4;
     const std::string tag = " at CAL_SHIFT " + std::to_string(shift);
-    check(LqModel::calibration_step(block - 1, shift) == 0 &&
-              LqModel::calibration_step(-(block - 1), shift) == 0,
-          "dead band keeps +-(2^S - 1)" + tag);
-    check(LqModel::calibration_step(block, shift) == 1 &&
+    check(LqModel::calibration_step(edge - 1, shift) == 0 &&
+              LqModel::calibration_step(-(edge - 1), shift) == 0,
+          "dead band keeps +-(3 x 2^(S-2) - 1)" + tag);
+    check(LqModel::calibration_step(edge, shift) == 1 &&
+              LqModel::calibration_step(-edge, shift) == -1,
+          "dead band ends at +-3 x 2^(S-2)" + tag);
+    check(LqModel::calibration_step(block - 1, shift) == 1 &&
+              LqModel::calibration_step(-(block - 1), shift) == -1 &&
+              LqModel::calibration_step(block, shift) == 1 &&
               LqModel::calibration_step(-block, shift) == -1,
-          "dead band ends at +-2^S" + tag);
+          "+-2^S and +-(2^S - 1) correct by one" + tag);
   }
   check(LqModel::calibration_trim(0, 6143, 12) == 1 && LqModel::calibration_trim(0, 6144, 12) == 2,
         "block mean rounds half up");
@@ -327,7 +334,7 @@ void test_calibration_arithmetic() {
 int block_sample(int m) {
   static const int values[16][4] = {
       {1, 2, 3, 0},     {-1, -1, -1, -1}, {-1, -1, 0, 0},   {-1, -1, -1, 0},
-      {1, 1, 1, 0},     {1, 1, 1, 1},     {7, 7, 7, 7},     {0, 0, 0, 0},
+      {1, 1, 1, 0},     {1, 1, 0, 0},     {7, 7, 7, 7},     {0, 0, 0, 0},
       {-64, -64, -64, -64}, {63, 63, 63, 63}, {-2, -2, -2, -1}, {2, 2, 2, 1},
       {20, 20, 20, 20}, {20, 20, 20, 20}, {20, 20, 20, 20}, {20, 20, 20, 20}};
   return values[m % kSubAdc][m / kSubAdc];
@@ -355,7 +362,7 @@ void test_calibration_blocks() {
   check(d.model.trim(0) == 2, "trim applies from t + 4");
   check(d.model.cal_busy(), "CAL_BUSY still 1 in t + 4");
   d.step();
-  const int expected[kSubAdc] = {2, -1, 0, 0, 0, 1, 7, 0, -64, 63, -2, 2, 0, 0, 0, 0};
+  const int expected[kSubAdc] = {2, -1, 0, -1, 1, 0, 7, 0, -64, 63, -2, 2, 0, 0, 0, 0};
   std::string seen;
   bool match = !d.model.cal_busy();
   for (int k = 0; k < kSubAdc; ++k) {
@@ -490,6 +497,21 @@ void test_calibration_cycles(bool dfe) {
   check(!seeded(kAdaptCtrlReset | kAdaptRun | kAdaptFreeze, kCalAmplWords),
         "no seed with run_a at 1" + tag);
   check(!seeded(kAdaptCtrlReset, kCalAmplWords - 1), "no seed after a run of 1,023 words" + tag);
+
+  // CAL_WORDS 0: CAL_BUSY reads 1 in c + 1 only, and CAL_DONE from c + 3
+  Driver z(20, dfe);
+  z.reset();
+  z.write(kRegCalWords, 0);
+  z.write(kRegIrqEnable, 1u << kIrqCalDone);
+  z.write(kRegCmd, kCmdCalStart);
+  z.step();
+  const bool busy_c1 = z.model.cal_busy();
+  z.step();
+  const bool busy_c2 = z.model.cal_busy();
+  const bool irq_c2 = z.out.irq;
+  z.step();
+  check(busy_c1 && !busy_c2 && !irq_c2 && z.out.irq && z.out.irq_known,
+        "CAL_WORDS 0 run" + tag);
 }
 
 // LOS_ON written in cycle c applies to windows whose last word is on the
