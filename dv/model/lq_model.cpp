@@ -366,7 +366,7 @@ void LqModel::run_loops(const Registers& held, uint32_t held_gated) {
   tin.halt_t = ctl_.halt_t;
   tin.gain = held.timing_gain;
   tin.phase_step = held.phase_step;
-  tin.bias = held.timing_bias;
+  tin.bias = LqTiming::scaled_bias(held.timing_bias, cal_ampl_);
   tin.phase_write = loop_writes_.phase_write;
   tin.phase_data = loop_writes_.phase_data;
   tin.rail_clear = loop_writes_.rail_clear;

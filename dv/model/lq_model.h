@@ -482,7 +482,7 @@ class LqTiming {
     bool halt_t = true;
     uint32_t gain = lq::kTimingGainReset;
     int phase_step = lq::kPhaseStepReset;
-    int bias = 0;              // TIMING_BIAS
+    int bias = 0;              // B_e of the token registered at this edge
     bool phase_write = false;  // accepted PHASE_CODE write
     uint32_t phase_data = 0;
     unsigned rail_clear = 0;  // accepted TIMING_STATUS write, bit k for rail k
@@ -507,6 +507,8 @@ class LqTiming {
 
   // Pure arithmetic
   static int detector(const int x[][2], const int dec[][2]);
+  // B_e = floor(B x M / 128), M = CAL_AMPL.AMPL, or 128 while VALID is 0
+  static int scaled_bias(int bias, uint32_t cal_ampl);
   // Returns the rail bits reached by the update
   static unsigned loop(int& pa, int32_t& integral, int ted, int kp, int ki, int step);
 

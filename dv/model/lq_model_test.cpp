@@ -711,8 +711,17 @@ void test_timing_arithmetic() {
   LqTiming::loop(pa, integral, -3000, 0, 15, 0);
   check(pa == 64 << 12 && integral == 0, "step 0 holds the phase and the integral");
 
-  // TIMING_BIAS adds to the detector sum, so a positive bias raises the code
-  // on a zero sum
+  // B_e = floor(B x M / 128)
+  check(LqTiming::scaled_bias(100, 64) == 100 && LqTiming::scaled_bias(-100, 0x1FF) == -100,
+        "bias unscaled while CAL_AMPL.VALID is 0");
+  check(LqTiming::scaled_bias(100, kCalAmplValid | 64) == 50 &&
+            LqTiming::scaled_bias(-100, kCalAmplValid | 3) == -3 &&
+            LqTiming::scaled_bias(-1, kCalAmplValid | 1) == -1 &&
+            LqTiming::scaled_bias(2047, kCalAmplValid | 256) == 4094,
+        "bias scaled by CAL_AMPL, rounding down");
+
+  // The bias adds to the detector sum, so a positive bias raises the code on
+  // a zero sum
   for (int bias : {40, -40}) {
     LqTiming timing;
     LqTiming::In in;
@@ -720,9 +729,10 @@ void test_timing_arithmetic() {
     in.halt_t = false;
     in.gain = 0x00F0;
     in.tim_valid = true;
+    in.bias = bias;
     timing.clock(in);
     in.tim_valid = false;
-    in.bias = bias;
+    in.bias = 0;
     timing.clock(in);
     check(timing.phase_accumulator() == (kPhaseMid << kPhaseFrac) + bias + (bias >> 15) &&
               timing.integral() == bias,

@@ -18,6 +18,11 @@ int LqTiming::detector(const int x[][2], const int dec[][2]) {
   return ted;
 }
 
+int LqTiming::scaled_bias(int bias, uint32_t cal_ampl) {
+  const int64_t scale = (cal_ampl & kCalAmplValid) ? (cal_ampl & kCalAmplMask) : 128;
+  return static_cast<int>((bias * scale) >> 7);
+}
+
 unsigned LqTiming::loop(int& pa, int32_t& integral, int ted, int kp, int ki, int step) {
   const int64_t sum = static_cast<int64_t>(integral) + ted;
   const int64_t next_integral = sum > INT32_MAX ? INT32_MAX : (sum < INT32_MIN ? INT32_MIN : sum);
@@ -79,13 +84,13 @@ bool LqTiming::clock(const In& in) {
     const int shift = token_track_ ? 8 : 0;
     const int kp = (in.gain >> shift) & 15;
     const int ki = (in.gain >> (shift + 4)) & 15;
-    const unsigned rail = loop(pa_, integral_, ted_ + in.bias, kp, ki, in.phase_step);
+    const unsigned rail = loop(pa_, integral_, ted_, kp, ki, in.phase_step);
     rails_ |= rail;
     event_ = rail != 0;
   }
 
   token_valid_ = in.tim_valid;
   token_track_ = in.tim_track;
-  ted_ = in.tim_valid ? detector(in.tim_x, in.tim_dec) : 0;
+  ted_ = in.tim_valid ? detector(in.tim_x, in.tim_dec) + in.bias : 0;
   return event_;
 }
