@@ -29,7 +29,10 @@ module lq_ingress #(
     output wire               ing_los_set,
     output wire               ing_los_clear,
     output wire               ing_cal_busy,
-    output wire               ing_cal_done
+    output wire               ing_cal_done,
+    output wire [        8:0] ing_cal_ampl,
+    output wire               ing_cal_ampl_valid,
+    output wire               ing_cal_seed
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -164,7 +167,7 @@ module lq_ingress #(
   wire               ing_sat_tag_i3;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  lq_ingress_count #(
+  lq_popcount #(
       .WIDTH(LANES),
       .TAG_W(1)
   ) u_sat_count (
@@ -223,19 +226,22 @@ module lq_ingress #(
   lq_ingress_cal #(
       .LANES(LANES)
   ) u_cal (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ing_valid_i2 (ing_valid_i2),
-      .ing_data_i2  (ing_data_i2),
-      .ing_phase_i2 (ing_phase_i2),
-      .cfg_cal_words(cfg_cal_words),
-      .cfg_cal_shift(cfg_cal_shift),
-      .reg_trim_wr  (reg_trim_wr),
-      .reg_wdata    (reg_wdata),
-      .reg_cal_start(reg_cal_start),
-      .ing_trim     (ing_trim),
-      .ing_cal_busy (ing_cal_busy),
-      .ing_cal_done (ing_cal_done)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ing_valid_i2      (ing_valid_i2),
+      .ing_data_i2       (ing_data_i2),
+      .ing_phase_i2      (ing_phase_i2),
+      .cfg_cal_words     (cfg_cal_words),
+      .cfg_cal_shift     (cfg_cal_shift),
+      .reg_trim_wr       (reg_trim_wr),
+      .reg_wdata         (reg_wdata),
+      .reg_cal_start     (reg_cal_start),
+      .ing_trim          (ing_trim),
+      .ing_cal_busy      (ing_cal_busy),
+      .ing_cal_done      (ing_cal_done),
+      .ing_cal_ampl      (ing_cal_ampl),
+      .ing_cal_ampl_valid(ing_cal_ampl_valid),
+      .ing_cal_seed      (ing_cal_seed)
   );
 
 endmodule

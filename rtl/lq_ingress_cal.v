@@ -20,7 +20,10 @@ module lq_ingress_cal #(
     input  wire               reg_cal_start,
     output wire [      111:0] ing_trim,
     output reg                ing_cal_busy,
-    output reg                ing_cal_done
+    output reg                ing_cal_done,
+    output reg  [        8:0] ing_cal_ampl,
+    output reg                ing_cal_ampl_valid,
+    output reg                ing_cal_seed
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -41,6 +44,12 @@ module lq_ingress_cal #(
   localparam integer NEXT_W     = LQ_TRIM_W + 2;
   localparam integer DEPTH_LESS = DEPTH - 1;
   localparam integer FULL_LANES = LANES - DEPTH_LESS * LQ_SUBADC;
+  localparam integer DEAD_W     = ACC_W + 2;
+  localparam integer AMPL_LVLS  = $clog2(LQ_AMPL_LANES);
+  localparam integer MAG_W      = LQ_ADC_W;
+  localparam integer MAG_SUM_W  = MAG_W + AMPL_LVLS;
+  localparam integer AMPL_ACC_W = MAG_SUM_W + LQ_AMPL_WORDS_W;
+  localparam integer AMPL_FRAC  = AMPL_ACC_W - LQ_CAL_AMPL_W;
 
   localparam [COUNT_W-1:0]     FILL_FULL     = DEPTH[COUNT_W-1:0];
   localparam [COUNT_W-1:0]     FILL_SHORT    = DEPTH_LESS[COUNT_W-1:0];
@@ -49,6 +58,8 @@ module lq_ingress_cal #(
   localparam [CORR_W-1:0]      CORR_MIN      = -8'sd128;
   localparam [LQ_TRIM_W-1:0]   TRIM_MAX      = 7'sd63;
   localparam [LQ_TRIM_W-1:0]   TRIM_MIN      = -7'sd64;
+  localparam [DEAD_W-1:0]      DEAD_BASE     = 3;
+  localparam [AMPL_ACC_W-1:0]  AMPL_HALF     = {{LQ_CAL_AMPL_W{1'b0}}, 1'b1, {(AMPL_FRAC - 1) {1'b0}}};
   // verilog_format: on
 
   // ===========================================================================
@@ -84,10 +95,37 @@ module lq_ingress_cal #(
     end
   end
 
+  // ===========================================================================
+  // I3 magnitude sum of lanes 0 to 15
+  // ===========================================================================
+  // A magnitude of 64 fits the 7-bit unsigned result of the negation.
+  reg     [LQ_AMPL_LANES*MAG_SUM_W-1:0] ampl_tree;
+  reg     [                  MAG_W-1:0] ampl_sample;
+  reg     [                  MAG_W-1:0] ampl_mag;
+  integer                               lane;
+  integer                               span;
+  integer                               node;
+
+  always @* begin
+    ampl_tree = {(LQ_AMPL_LANES * MAG_SUM_W) {1'b0}};
+    for (lane = 0; lane < LQ_AMPL_LANES; lane = lane + 1) begin
+      ampl_sample                          = ing_data_i2[LQ_ADC_W*lane+:LQ_ADC_W];
+      ampl_mag                             = ampl_sample[MAG_W-1] ? -ampl_sample : ampl_sample;
+      ampl_tree[lane*MAG_SUM_W+:MAG_SUM_W] = {{AMPL_LVLS{1'b0}}, ampl_mag};
+    end
+    for (span = LQ_AMPL_LANES / 2; span > 0; span = span / 2) begin
+      for (node = 0; node < span; node = node + 1) begin
+        ampl_tree[node*MAG_SUM_W+:MAG_SUM_W] = ampl_tree[2*node*MAG_SUM_W+:MAG_SUM_W] +
+            ampl_tree[(2*node+1)*MAG_SUM_W+:MAG_SUM_W];
+      end
+    end
+  end
+
   reg                       cal_valid_i3;
   reg                       cal_valid_i4;
   reg [LQ_SUBADC*SUM_W-1:0] cal_sum_i3;
   reg [    LQ_SUBADC_W-1:0] cal_phase_i3;
+  reg [      MAG_SUM_W-1:0] ampl_sum_i3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,6 +141,7 @@ module lq_ingress_cal #(
     if (ing_valid_i2) begin
       cal_sum_i3   <= cal_sum_comb;
       cal_phase_i3 <= ing_phase_i2;
+      ampl_sum_i3  <= ampl_tree[MAG_SUM_W-1:0];
     end
   end
 
@@ -149,6 +188,7 @@ module lq_ingress_cal #(
   // is judged with the register value itself.
   reg  [LQ_CAL_SHIFT_W-1:0] cal_shift;
   reg  [       BLOCK_W-1:0] cal_block_mask;
+  reg  [        DEAD_W-1:0] cal_dead_limit;
   wire [       BLOCK_W-1:0] cal_mask_cfg = {BLOCK_W{1'b1}} << cfg_cal_shift;
   wire [       BLOCK_W-1:0] cal_mask = ing_cal_busy ? cal_block_mask : cal_mask_cfg;
 
@@ -156,6 +196,7 @@ module lq_ingress_cal #(
     if (~ing_cal_busy) begin
       cal_shift      <= cfg_cal_shift;
       cal_block_mask <= cal_mask_cfg;
+      cal_dead_limit <= DEAD_BASE << cfg_cal_shift;
     end
   end
 
@@ -218,12 +259,69 @@ module lq_ingress_cal #(
   end
 
   // ===========================================================================
+  // Amplitude
+  // ===========================================================================
+  // The sum starts at half an output LSB, so the copy to CAL_AMPL rounds
+  // without an adder. A closed window clears the sum even when no word is
+  // taken in that cycle.
+  reg  [LQ_AMPL_WORDS_W-1:0] ampl_words;
+  reg  [     AMPL_ACC_W-1:0] ampl_acc;
+  reg                        ampl_close;
+  reg                        ampl_wrote;
+
+  wire [LQ_AMPL_WORDS_W-1:0] ampl_words_base = cal_begin ? {LQ_AMPL_WORDS_W{1'b0}} : ampl_words;
+  wire                       ampl_last = &ampl_words_base;
+  wire [     AMPL_ACC_W-1:0] ampl_acc_base = (cal_begin | ampl_close) ? AMPL_HALF : ampl_acc;
+  wire [      MAG_SUM_W-1:0] ampl_word = cal_take ? ampl_sum_i3 : {MAG_SUM_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ampl_words <= {LQ_AMPL_WORDS_W{1'b0}};
+      ampl_close <= 1'b0;
+    end else begin
+      ampl_close <= cal_take & ampl_last;
+      if (cal_take) begin
+        ampl_words <= ampl_words_base + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cal_take | ampl_close) begin
+      ampl_acc <= ampl_acc_base + {{(AMPL_ACC_W - MAG_SUM_W) {1'b0}}, ampl_word};
+    end
+  end
+
+  // The seed strobe marks the first idle cycle after a run that wrote CAL_AMPL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_cal_ampl       <= {LQ_CAL_AMPL_W{1'b0}};
+      ing_cal_ampl_valid <= 1'b0;
+      ampl_wrote         <= 1'b0;
+      ing_cal_seed       <= 1'b0;
+    end else begin
+      ing_cal_seed <= cal_finish & (ampl_wrote | ampl_close);
+      if (ampl_close) begin
+        ing_cal_ampl       <= ampl_acc[AMPL_ACC_W-1-:LQ_CAL_AMPL_W];
+        ing_cal_ampl_valid <= 1'b1;
+      end
+      if (cal_begin) begin
+        ampl_wrote <= 1'b0;
+      end else if (ampl_close) begin
+        ampl_wrote <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Trims
   // ===========================================================================
   // The block sum is shifted with one extra low bit, which holds bit
   // CAL_SHIFT - 1 of the sum and so rounds half up through the carry input
   // of the trim adder. The quotient is clamped to 8 bits first, which keeps
-  // the adder narrow and still saturates the trim correctly.
+  // the adder narrow and still saturates the trim correctly. A block with
+  // 4 abs(a) < 3 x 2^CAL_SHIFT leaves its trim alone, tested as two signed
+  // compares of 4a against a limit set at the start of the run.
   reg        [LQ_SUBADC*LQ_TRIM_W-1:0] cal_trim;
   reg        [LQ_SUBADC*LQ_TRIM_W-1:0] cal_trim_next;
   reg signed [                ACC_W:0] cal_scaled;
@@ -234,6 +332,8 @@ module lq_ingress_cal #(
   reg                                  cal_high;
   reg                                  cal_low;
   reg                                  cal_over;
+  reg                                  cal_dead;
+  reg signed [             DEAD_W-1:0] cal_times4;
   integer                              u;
 
   always @* begin
@@ -248,12 +348,14 @@ module lq_ingress_cal #(
           {cal_corr[CORR_W-1], cal_corr} + {{(NEXT_W - 1) {1'b0}}, cal_scaled[0]};
       cal_over     = cal_trim_sum[NEXT_W-1] ? ~&cal_trim_sum[NEXT_W-2:LQ_TRIM_W-1] :
           |cal_trim_sum[NEXT_W-2:LQ_TRIM_W-1];
+      cal_times4 = {cal_acc[u*ACC_W+:ACC_W], 2'b00};
+      cal_dead = (cal_times4 < $signed(cal_dead_limit)) & (cal_times4 > -$signed(cal_dead_limit));
 
       if (reg_trim_wr[u/4] & ~ing_cal_busy) begin
         cal_trim_next[u*LQ_TRIM_W+:LQ_TRIM_W] = reg_wdata[(u%4)*8+:LQ_TRIM_W];
-      end else if (cal_close[u] & ~cal_none & cal_over) begin
+      end else if (cal_close[u] & ~cal_none & ~cal_dead & cal_over) begin
         cal_trim_next[u*LQ_TRIM_W+:LQ_TRIM_W] = cal_trim_sum[NEXT_W-1] ? TRIM_MIN : TRIM_MAX;
-      end else if (cal_close[u] & ~cal_none) begin
+      end else if (cal_close[u] & ~cal_none & ~cal_dead) begin
         cal_trim_next[u*LQ_TRIM_W+:LQ_TRIM_W] = cal_trim_sum[LQ_TRIM_W-1:0];
       end else begin
         cal_trim_next[u*LQ_TRIM_W+:LQ_TRIM_W] = cal_trim_one;
