@@ -12,6 +12,7 @@ module lq_adapt (
     ctl_en_h1,
     ctl_en_level,
     ctl_run_a,
+    cfg_adapt_seed,
     cfg_step_acq,
     cfg_step_trk,
     cfg_commit_intvl,
@@ -27,6 +28,8 @@ module lq_adapt (
     reg_shadow_wr,
     reg_shadow_idx,
     reg_wdata,
+    ing_cal_seed,
+    ing_cal_ampl,
     ing_valid_i2,
     ffe_ext,
     dec_valid_e,
@@ -87,12 +90,15 @@ module lq_adapt (
   localparam integer LVL_FRAC     = LQ_ACC_W - LQ_LVL_W;
   localparam integer THR_FRAC     = LQ_ACC_W - LQ_THR_W;
   localparam integer MAIN_ACC     = LQ_COEF_UNITY << COEF_FRAC;
+  localparam integer AMPL3_W      = LQ_CAL_AMPL_W + 2;
   localparam integer ROT_LAST_N   = STRIDE - 1;
   localparam integer SLOT_LAST_N  = SLOTS - 1;
   // verilog_format: on
 
   localparam [SEL_W-1:0] ROT_LAST = ROT_LAST_N[SEL_W-1:0];
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_N[SLOT_W-1:0];
+  localparam [LQ_LVL_W-1:0] LVL_MAX = {1'b0, {(LQ_LVL_W - 1) {1'b1}}};
+  localparam [LQ_LVL_W-1:0] LVL_MIN = {1'b1, {(LQ_LVL_W - 1) {1'b0}}};
 
   // ==========================================================================
   // Ports
@@ -108,6 +114,7 @@ module lq_adapt (
   input wire ctl_en_level;
   input wire ctl_run_a;
 
+  input wire cfg_adapt_seed;
   input wire [STEP_CFG_W-1:0] cfg_step_acq;
   input wire [STEP_CFG_W-1:0] cfg_step_trk;
   input wire [LQ_INTVL_W-1:0] cfg_commit_intvl;
@@ -125,6 +132,9 @@ module lq_adapt (
   input wire reg_shadow_wr;
   input wire [IDX_W-1:0] reg_shadow_idx;
   input wire [LQ_DATA_W-1:0] reg_wdata;
+
+  input wire ing_cal_seed;
+  input wire [LQ_CAL_AMPL_W-1:0] ing_cal_ampl;
 
   input wire ing_valid_i2;
   input wire [EXT_W-1:0] ffe_ext;
@@ -168,6 +178,40 @@ module lq_adapt (
       adp_cold <= 1'b0;
     end
   end
+
+  // ==========================================================================
+  // Seed from the measured amplitude
+  // ==========================================================================
+  // Levels -3A, -A, A, 3A and thresholds -2A, 0, 2A, saturated to 10 bits.
+  // Only -3A, 3A, -2A and 2A can leave the range.
+  wire                   adp_seed;
+  wire [    AMPL3_W-1:0] adp_ampl3;
+  wire                   adp_ampl3_over;
+  wire                   adp_ampl2_over;
+  wire [   LQ_LVL_W-1:0] adp_ampl1;
+  wire [   LQ_LVL_W-1:0] adp_ampl2;
+  wire [   LQ_LVL_W-1:0] adp_ampl3_low;
+  wire [LQ_LEVELS_W-1:0] adp_seed_level;
+  wire [  LQ_THRS_W-1:0] adp_seed_thr;
+
+  assign adp_seed = ing_cal_seed && cfg_adapt_seed && !ctl_run_a;
+  assign adp_ampl3 = {2'b00, ing_cal_ampl} + {1'b0, ing_cal_ampl, 1'b0};
+  assign adp_ampl3_over = |adp_ampl3[AMPL3_W-1:LQ_LVL_W-1];
+  assign adp_ampl2_over = ing_cal_ampl[LQ_CAL_AMPL_W-1];
+  assign adp_ampl1 = {1'b0, ing_cal_ampl};
+  assign adp_ampl2 = {1'b0, ing_cal_ampl[LQ_CAL_AMPL_W-2:0], 1'b0};
+  assign adp_ampl3_low = adp_ampl3[LQ_LVL_W-1:0];
+
+  assign adp_seed_level = {
+    adp_ampl3_over ? LVL_MAX : adp_ampl3_low,
+    adp_ampl1,
+    -adp_ampl1,
+    adp_ampl3_over ? LVL_MIN : -adp_ampl3_low
+  };
+
+  assign adp_seed_thr = {
+    adp_ampl2_over ? LVL_MAX : adp_ampl2, {LQ_THR_W{1'b0}}, adp_ampl2_over ? LVL_MIN : -adp_ampl2
+  };
 
   // ==========================================================================
   // Update-word selection (I2)
@@ -485,6 +529,9 @@ module lq_adapt (
       wire [LQ_ACC_W-1:0] adp_cold_value = {
         cfg_thresh_init[thr*LQ_THR_W+:LQ_THR_W], {THR_FRAC{1'b0}}
       };
+      wire [LQ_ACC_W-1:0] adp_seed_value = {adp_seed_thr[thr*LQ_THR_W+:LQ_THR_W], {THR_FRAC{1'b0}}};
+      wire [LQ_ACC_W-1:0] adp_load_value = adp_write ? adp_wdata_thr :
+          adp_cold ? adp_cold_value : adp_seed_value;
 
       // +1 or -1 toward the middle of the two levels
       wire [THR_STEP_W-1:0] adp_delta = {~adp_thr_sign_e2[thr], 1'b1};
@@ -494,8 +541,8 @@ module lq_adapt (
       ) u_acc (
           .clk           (clk),
           .rst_n         (rst_n),
-          .adp_load      (adp_write || adp_cold),
-          .adp_load_value(adp_write ? adp_wdata_thr : adp_cold_value),
+          .adp_load      (adp_write || adp_cold || adp_seed),
+          .adp_load_value(adp_load_value),
           .adp_update    (adp_apply_e2 && ctl_en_level),
           .adp_delta     (adp_delta),
           .adp_shift     (adp_step_thr),
@@ -519,14 +566,17 @@ module lq_adapt (
       wire [LQ_ACC_W-1:0] adp_cold_value = {
         cfg_level_init[level*LQ_LVL_W+:LQ_LVL_W], {LVL_FRAC{1'b0}}
       };
+      wire [LQ_ACC_W-1:0] adp_seed_value = {
+        adp_seed_level[level*LQ_LVL_W+:LQ_LVL_W], {LVL_FRAC{1'b0}}
+      };
 
       lq_adapt_acc #(
           .DELTA_W(LEVEL_STEP_W)
       ) u_acc (
           .clk           (clk),
           .rst_n         (rst_n),
-          .adp_load      (adp_cold),
-          .adp_load_value(adp_cold_value),
+          .adp_load      (adp_cold || adp_seed),
+          .adp_load_value(adp_cold ? adp_cold_value : adp_seed_value),
           .adp_update    (adp_apply_e2 && ctl_en_level),
           .adp_delta     (adp_level_step_e2[level*LEVEL_STEP_W+:LEVEL_STEP_W]),
           .adp_shift     (adp_step_level),

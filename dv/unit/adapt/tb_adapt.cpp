@@ -369,6 +369,11 @@ void Bench::drive(uint64_t cycle, LqAdapt::In& in, int* yhat_slots) {
   top.reg_shadow_idx = in.shadow_index;
   top.reg_wdata = in.shadow_data;
 
+  // Calibration side of the seed, without a strobe
+  top.cfg_adapt_seed = 1;
+  top.ing_cal_ampl = static_cast<uint32_t>(uniform(0, 511));
+  top.ing_cal_seed = 0;
+
   // Word at I2; data is random when no word is there
   top.ing_valid_i2 = at_i2 != nullptr;
   for (int q = 0; q < kExtended; ++q)
