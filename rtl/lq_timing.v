@@ -8,6 +8,9 @@ module lq_timing (
     ctl_halt_t,
     cfg_gain,
     cfg_phase_step,
+    cfg_timing_bias,
+    ing_cal_ampl,
+    ing_cal_ampl_valid,
     reg_phase_wr,
     reg_wdata,
     reg_rail_clear,
@@ -32,6 +35,11 @@ module lq_timing (
   localparam integer AMP_W     = 3;
   localparam integer TERM_W    = LQ_ADC_W + AMP_W;
   localparam integer TERM_EXT  = LQ_TED_W - TERM_W;
+  localparam integer SCALE_W   = LQ_CAL_AMPL_W + 1;
+  localparam integer SCALE_LOG = 7;
+  localparam integer PRODUCT_W = LQ_TIMING_BIAS_W + LQ_CAL_AMPL_W;
+  localparam integer BIAS_W    = PRODUCT_W - SCALE_LOG;
+  localparam integer BIAS_EXT  = LQ_TED_W - BIAS_W;
   localparam integer GAINS_W   = 4 * LQ_GAIN_W;
   localparam integer SUM_W     = LQ_INTEG_W + 1;
   localparam integer TED_EXT   = SUM_W - LQ_TED_W;
@@ -39,6 +47,7 @@ module lq_timing (
   localparam integer LIMIT_W   = LQ_PHASE_STEP_W + LQ_PHASE_FRAC;
   localparam integer RAILS     = 2;
 
+  localparam [SCALE_W-1:0]        SCALE_ONE = 1 << SCALE_LOG;
   localparam [LQ_PHASE_ACC_W-1:0] PA_COLD = {LQ_PHASE_MID[LQ_PHASE_W-1:0], {LQ_PHASE_FRAC{1'b0}}};
   localparam [LQ_PHASE_ACC_W-1:0] PA_MAX  = {LQ_PHASE_ACC_W{1'b1}};
   localparam [LQ_INTEG_W-1:0]     I_MAX   = {1'b0, {(LQ_INTEG_W - 1) {1'b1}}};
@@ -54,6 +63,9 @@ module lq_timing (
   input wire ctl_halt_t;
   input wire [GAINS_W-1:0] cfg_gain;
   input wire [LQ_PHASE_STEP_W-1:0] cfg_phase_step;
+  input wire [LQ_TIMING_BIAS_W-1:0] cfg_timing_bias;
+  input wire [LQ_CAL_AMPL_W-1:0] ing_cal_ampl;
+  input wire ing_cal_ampl_valid;
   input wire reg_phase_wr;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the code field of the PHASE_CODE write is used
@@ -82,15 +94,26 @@ module lq_timing (
     end
   endfunction
 
-  reg signed [LQ_ADC_W-1:0] tim_x_now;
-  reg signed [LQ_ADC_W-1:0] tim_x_late;
-  reg signed [  TERM_W-1:0] tim_term_now;
-  reg signed [  TERM_W-1:0] tim_term_late;
-  reg signed [LQ_TED_W-1:0] tim_ted_comb;
-  integer                   j;
+  // Bias scaled by the amplitude, with 128 while no amplitude is measured.
+  // Both operands are registers, so the product forms beside the detector
+  // terms. It fits 21 bits because the amplitude is at most 511.
+  wire        [  SCALE_W-1:0] tim_scale = ing_cal_ampl_valid ? {1'b0, ing_cal_ampl} : SCALE_ONE;
+  wire signed [PRODUCT_W-1:0] tim_product = $signed(cfg_timing_bias) * $signed(tim_scale);
+  wire signed [   BIAS_W-1:0] tim_bias = tim_product[PRODUCT_W-1:SCALE_LOG];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        tim_product_unused = &{1'b0, tim_product[SCALE_LOG-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed  [ LQ_ADC_W-1:0] tim_x_now;
+  reg signed  [ LQ_ADC_W-1:0] tim_x_late;
+  reg signed  [   TERM_W-1:0] tim_term_now;
+  reg signed  [   TERM_W-1:0] tim_term_late;
+  reg signed  [ LQ_TED_W-1:0] tim_ted_comb;
+  integer                     j;
 
   always @* begin
-    tim_ted_comb = {LQ_TED_W{1'b0}};
+    tim_ted_comb = {{BIAS_EXT{tim_bias[BIAS_W-1]}}, tim_bias};
     for (j = 0; j < LQ_ADAPT_LANES; j = j + 1) begin
       tim_x_now = adp_tim_x_e1[j*PAIR_W+:LQ_ADC_W];
       tim_x_late = adp_tim_x_e1[j*PAIR_W+LQ_ADC_W+:LQ_ADC_W];
