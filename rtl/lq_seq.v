@@ -228,7 +228,7 @@ module lq_seq (
                  (seq_state == LQ_SEQ_DFE) | (seq_state == LQ_SEQ_TRACK);
   wire seq_track = seq_state == LQ_SEQ_TRACK;
   wire seq_group_ffe = (seq_state == LQ_SEQ_FFE) | (seq_state == LQ_SEQ_DFE) | seq_track;
-  wire seq_group_h1 = (seq_state == LQ_SEQ_DFE) | seq_track;
+  wire seq_group_h1 = seq_group_ffe;
 
   assign ctl_run_a    = cfg_seq_en ? seq_run : cfg_adapt_run;
   assign ctl_run_t    = cfg_seq_en ? seq_run : cfg_timing_run;
