@@ -3,8 +3,9 @@
 // ============================================================================
 
 module lq_core #(
-    parameter integer LANES = 160,
-    parameter integer DFE   = 1
+    parameter integer LANES             = 160,
+    parameter integer DFE               = 1,
+    parameter integer TIMING_BIAS_RESET = 0
 ) (
     clk,
     rst_n,
@@ -173,6 +174,7 @@ module lq_core #(
   wire                        cfg_adapt_ffe;
   wire                        cfg_adapt_h1;
   wire                        cfg_adapt_level;
+  wire                        cfg_adapt_seed;
   wire [        SHIFTS_W-1:0] cfg_step_acq;
   wire [        SHIFTS_W-1:0] cfg_step_trk;
   wire [      LQ_INTVL_W-1:0] cfg_commit_intvl;
@@ -183,6 +185,7 @@ module lq_core #(
   wire                        cfg_timing_hold;
   wire [         GAINS_W-1:0] cfg_gain;
   wire [ LQ_PHASE_STEP_W-1:0] cfg_phase_step;
+  wire [LQ_TIMING_BIAS_W-1:0] cfg_timing_bias;
   wire                        cfg_mon_en;
   wire [ LQ_MON_WINDOW_W-1:0] cfg_mon_window;
   wire                        cfg_prbs_en;
@@ -230,6 +233,9 @@ module lq_core #(
   wire                        ing_los_clear;
   wire                        ing_cal_busy;
   wire                        ing_cal_done;
+  wire [   LQ_CAL_AMPL_W-1:0] ing_cal_ampl;
+  wire                        ing_cal_ampl_valid;
+  wire                        ing_cal_seed;
 
   wire [      LQ_COEFS_W-1:0] coef_coefs;
   wire [         LQ_TAPS-1:0] coef_gated;
@@ -252,77 +258,81 @@ module lq_core #(
       .LANES(LANES),
       .DFE  (DFE)
   ) u_regs (
-      .clk              (clk),
-      .rst_n            (core_rst_n),
-      .paddr            (paddr),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .pwdata           (pwdata),
-      .prdata           (prdata),
-      .pready           (pready),
-      .pslverr          (pslverr),
-      .irq              (irq),
-      .reg_ctrl_dp_reset(reg_ctrl_dp_reset),
-      .dp_rst_active    (core_dp_rst_active),
-      .cfg_los_level    (cfg_los_level),
-      .cfg_los_window   (cfg_los_window),
-      .cfg_los_on       (cfg_los_on),
-      .cfg_los_off      (cfg_los_off),
-      .cfg_cal_words    (cfg_cal_words),
-      .cfg_cal_shift    (cfg_cal_shift),
-      .reg_trim_wr      (reg_trim_wr),
-      .reg_wdata        (reg_wdata),
-      .reg_sat_clear    (reg_sat_clear),
-      .reg_cal_start    (reg_cal_start),
-      .ing_trim         (ing_trim),
-      .ing_sat_count    (ing_sat_count),
-      .ing_sat_event    (ing_sat_event),
-      .ing_los          (ing_los),
-      .ing_los_set      (ing_los_set),
-      .ing_los_clear    (ing_los_clear),
-      .ing_cal_busy     (ing_cal_busy),
-      .ing_cal_done     (ing_cal_done),
-      .cfg_main_pos     (cfg_main_pos),
-      .cfg_thresh_init  (cfg_thresh_init),
-      .cfg_gate_thresh  (cfg_gate_thresh),
-      .cfg_gate_en      (cfg_gate_en),
-      .reg_shadow_wr    (reg_shadow_wr),
-      .reg_shadow_idx   (reg_shadow_idx),
-      .reg_commit       (reg_commit),
-      .reg_gate_clear   (reg_gate_clear),
-      .coef_coefs       (coef_coefs),
-      .coef_gated       (coef_gated),
-      .coef_tag         (coef_tag),
-      .coef_set         (coef_set),
-      .coef_shadow_coefs(coef_shadow_coefs),
-      .coef_shadow_h1   (coef_shadow_h1),
-      .coef_shadow_thr  (coef_shadow_thr),
-      .coef_shadow_gated(coef_shadow_gated),
-      .coef_pending     (coef_pending),
-      .coef_commit_count(coef_commit_count),
-      .reg_prbs_clear   (reg_prbs_clear),
-      .reg_seq_start    (reg_seq_start),
-      .cfg_seq_en       (cfg_seq_en),
-      .tim_rail_event   (tim_rail_event),
-      .seq_done_event   (seq_done_event),
-      .prbs_err_event   (prbs_err_event),
-      .ctl_run_a        (ctl_run_a),
-      .ctl_run_t        (ctl_run_t),
-      .bus_addr         (bus_addr),
-      .bus_wdata        (bus_wdata),
-      .bus_write        (bus_write),
-      .bus_read         (bus_read),
-      .bus_dp_reset     (bus_dp_reset),
-      .blk_adapt_hit    (blk_adapt_hit),
-      .blk_adapt_error  (blk_adapt_error),
-      .blk_adapt_rdata  (blk_adapt_rdata),
-      .blk_mon_hit      (blk_mon_hit),
-      .blk_mon_error    (blk_mon_error),
-      .blk_mon_rdata    (blk_mon_rdata)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq),
+      .reg_ctrl_dp_reset (reg_ctrl_dp_reset),
+      .dp_rst_active     (core_dp_rst_active),
+      .cfg_los_level     (cfg_los_level),
+      .cfg_los_window    (cfg_los_window),
+      .cfg_los_on        (cfg_los_on),
+      .cfg_los_off       (cfg_los_off),
+      .cfg_cal_words     (cfg_cal_words),
+      .cfg_cal_shift     (cfg_cal_shift),
+      .reg_trim_wr       (reg_trim_wr),
+      .reg_wdata         (reg_wdata),
+      .reg_sat_clear     (reg_sat_clear),
+      .reg_cal_start     (reg_cal_start),
+      .ing_trim          (ing_trim),
+      .ing_sat_count     (ing_sat_count),
+      .ing_sat_event     (ing_sat_event),
+      .ing_los           (ing_los),
+      .ing_los_set       (ing_los_set),
+      .ing_los_clear     (ing_los_clear),
+      .ing_cal_busy      (ing_cal_busy),
+      .ing_cal_done      (ing_cal_done),
+      .ing_cal_ampl      (ing_cal_ampl),
+      .ing_cal_ampl_valid(ing_cal_ampl_valid),
+      .cfg_main_pos      (cfg_main_pos),
+      .cfg_thresh_init   (cfg_thresh_init),
+      .cfg_gate_thresh   (cfg_gate_thresh),
+      .cfg_gate_en       (cfg_gate_en),
+      .reg_shadow_wr     (reg_shadow_wr),
+      .reg_shadow_idx    (reg_shadow_idx),
+      .reg_commit        (reg_commit),
+      .reg_gate_clear    (reg_gate_clear),
+      .coef_coefs        (coef_coefs),
+      .coef_gated        (coef_gated),
+      .coef_tag          (coef_tag),
+      .coef_set          (coef_set),
+      .coef_shadow_coefs (coef_shadow_coefs),
+      .coef_shadow_h1    (coef_shadow_h1),
+      .coef_shadow_thr   (coef_shadow_thr),
+      .coef_shadow_gated (coef_shadow_gated),
+      .coef_pending      (coef_pending),
+      .coef_commit_count (coef_commit_count),
+      .reg_prbs_clear    (reg_prbs_clear),
+      .reg_seq_start     (reg_seq_start),
+      .cfg_seq_en        (cfg_seq_en),
+      .tim_rail_event    (tim_rail_event),
+      .seq_done_event    (seq_done_event),
+      .prbs_err_event    (prbs_err_event),
+      .ctl_run_a         (ctl_run_a),
+      .ctl_run_t         (ctl_run_t),
+      .bus_addr          (bus_addr),
+      .bus_wdata         (bus_wdata),
+      .bus_write         (bus_write),
+      .bus_read          (bus_read),
+      .bus_dp_reset      (bus_dp_reset),
+      .blk_adapt_hit     (blk_adapt_hit),
+      .blk_adapt_error   (blk_adapt_error),
+      .blk_adapt_rdata   (blk_adapt_rdata),
+      .blk_mon_hit       (blk_mon_hit),
+      .blk_mon_error     (blk_mon_error),
+      .blk_mon_rdata     (blk_mon_rdata)
   );
 
-  lq_regs_adapt u_regs_adapt (
+  lq_regs_adapt #(
+      .TIMING_BIAS_RESET(TIMING_BIAS_RESET)
+  ) u_regs_adapt (
       .clk             (clk),
       .rst_n           (core_rst_n),
       .bus_addr        (bus_addr),
@@ -339,6 +349,7 @@ module lq_core #(
       .cfg_adapt_ffe   (cfg_adapt_ffe),
       .cfg_adapt_h1    (cfg_adapt_h1),
       .cfg_adapt_level (cfg_adapt_level),
+      .cfg_adapt_seed  (cfg_adapt_seed),
       .cfg_step_acq    (cfg_step_acq),
       .cfg_step_trk    (cfg_step_trk),
       .cfg_commit_intvl(cfg_commit_intvl),
@@ -349,6 +360,7 @@ module lq_core #(
       .cfg_timing_hold (cfg_timing_hold),
       .cfg_gain        (cfg_gain),
       .cfg_phase_step  (cfg_phase_step),
+      .cfg_timing_bias (cfg_timing_bias),
       .reg_phase_wr    (reg_phase_wr),
       .reg_rail_clear  (reg_rail_clear),
       .ctl_run_t       (ctl_run_t),
@@ -404,31 +416,34 @@ module lq_core #(
   lq_ingress #(
       .LANES(LANES)
   ) u_ingress (
-      .clk           (clk),
-      .rst_n         (core_dp_rst_n),
-      .adc_valid     (adc_valid),
-      .adc_data      (adc_data),
-      .cfg_los_level (cfg_los_level),
-      .cfg_los_window(cfg_los_window),
-      .cfg_los_on    (cfg_los_on),
-      .cfg_los_off   (cfg_los_off),
-      .cfg_cal_words (cfg_cal_words),
-      .cfg_cal_shift (cfg_cal_shift),
-      .reg_trim_wr   (reg_trim_wr),
-      .reg_wdata     (reg_wdata),
-      .reg_sat_clear (reg_sat_clear),
-      .reg_cal_start (ing_cal_start),
-      .ing_valid_i1  (ing_valid_i1),
-      .ing_valid_i2  (ing_valid_i2),
-      .ing_data_i2   (ing_data_i2),
-      .ing_trim      (ing_trim),
-      .ing_sat_count (ing_sat_count),
-      .ing_sat_event (ing_sat_event),
-      .ing_los       (ing_los),
-      .ing_los_set   (ing_los_set),
-      .ing_los_clear (ing_los_clear),
-      .ing_cal_busy  (ing_cal_busy),
-      .ing_cal_done  (ing_cal_done)
+      .clk               (clk),
+      .rst_n             (core_dp_rst_n),
+      .adc_valid         (adc_valid),
+      .adc_data          (adc_data),
+      .cfg_los_level     (cfg_los_level),
+      .cfg_los_window    (cfg_los_window),
+      .cfg_los_on        (cfg_los_on),
+      .cfg_los_off       (cfg_los_off),
+      .cfg_cal_words     (cfg_cal_words),
+      .cfg_cal_shift     (cfg_cal_shift),
+      .reg_trim_wr       (reg_trim_wr),
+      .reg_wdata         (reg_wdata),
+      .reg_sat_clear     (reg_sat_clear),
+      .reg_cal_start     (ing_cal_start),
+      .ing_valid_i1      (ing_valid_i1),
+      .ing_valid_i2      (ing_valid_i2),
+      .ing_data_i2       (ing_data_i2),
+      .ing_trim          (ing_trim),
+      .ing_sat_count     (ing_sat_count),
+      .ing_sat_event     (ing_sat_event),
+      .ing_los           (ing_los),
+      .ing_los_set       (ing_los_set),
+      .ing_los_clear     (ing_los_clear),
+      .ing_cal_busy      (ing_cal_busy),
+      .ing_cal_done      (ing_cal_done),
+      .ing_cal_ampl      (ing_cal_ampl),
+      .ing_cal_ampl_valid(ing_cal_ampl_valid),
+      .ing_cal_seed      (ing_cal_seed)
   );
 
   assign los = ing_los;
@@ -598,6 +613,7 @@ module lq_core #(
       .ctl_en_h1        (ctl_en_h1),
       .ctl_en_level     (ctl_en_level),
       .ctl_run_a        (ctl_run_a),
+      .cfg_adapt_seed   (cfg_adapt_seed),
       .cfg_step_acq     (cfg_step_acq),
       .cfg_step_trk     (cfg_step_trk),
       .cfg_commit_intvl (cfg_commit_intvl),
@@ -613,6 +629,8 @@ module lq_core #(
       .reg_shadow_wr    (reg_shadow_wr),
       .reg_shadow_idx   (reg_shadow_idx),
       .reg_wdata        (reg_wdata),
+      .ing_cal_seed     (ing_cal_seed),
+      .ing_cal_ampl     (ing_cal_ampl),
       .ing_valid_i2     (ing_valid_i2),
       .ffe_ext          (ffe_ext),
       .dec_valid_e      (dec_valid_e),
@@ -641,22 +659,25 @@ module lq_core #(
   // Timing recovery
   // ---------------------------------------------------------------------------
   lq_timing u_timing (
-      .clk             (clk),
-      .rst_n           (core_dp_rst_n),
-      .ctl_halt_t      (ctl_halt_t),
-      .cfg_gain        (cfg_gain),
-      .cfg_phase_step  (cfg_phase_step),
-      .reg_phase_wr    (reg_phase_wr),
-      .reg_wdata       (reg_wdata),
-      .reg_rail_clear  (reg_rail_clear),
-      .adp_tim_valid_e1(adp_tim_valid_e1),
-      .adp_tim_track_e1(adp_tim_track_e1),
-      .adp_tim_x_e1    (adp_tim_x_e1),
-      .adp_tim_dec_e1  (adp_tim_dec_e1),
-      .phase_code      (phase_code),
-      .tim_rail        (tim_rail),
-      .tim_rail_event  (tim_rail_event),
-      .tim_integ       (tim_integ)
+      .clk               (clk),
+      .rst_n             (core_dp_rst_n),
+      .ctl_halt_t        (ctl_halt_t),
+      .cfg_gain          (cfg_gain),
+      .cfg_phase_step    (cfg_phase_step),
+      .cfg_timing_bias   (cfg_timing_bias),
+      .ing_cal_ampl      (ing_cal_ampl),
+      .ing_cal_ampl_valid(ing_cal_ampl_valid),
+      .reg_phase_wr      (reg_phase_wr),
+      .reg_wdata         (reg_wdata),
+      .reg_rail_clear    (reg_rail_clear),
+      .adp_tim_valid_e1  (adp_tim_valid_e1),
+      .adp_tim_track_e1  (adp_tim_track_e1),
+      .adp_tim_x_e1      (adp_tim_x_e1),
+      .adp_tim_dec_e1    (adp_tim_dec_e1),
+      .phase_code        (phase_code),
+      .tim_rail          (tim_rail),
+      .tim_rail_event    (tim_rail_event),
+      .tim_integ         (tim_integ)
   );
 
   // ---------------------------------------------------------------------------

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module lq_eq_dfe #(
-    parameter integer LANES = 160
+    parameter integer LANES             = 160,
+    parameter integer TIMING_BIAS_RESET = 0
 ) (
     clk,
     rst_n,
@@ -53,8 +54,9 @@ module lq_eq_dfe #(
   output wire pslverr;
 
   lq_core #(
-      .LANES(LANES),
-      .DFE  (1)
+      .LANES            (LANES),
+      .DFE              (1),
+      .TIMING_BIAS_RESET(TIMING_BIAS_RESET)
   ) u_core (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module lq_eq_ffe #(
-    parameter integer LANES = 160
+    parameter integer LANES             = 160,
+    parameter integer TIMING_BIAS_RESET = 0
 ) (
     clk,
     rst_n,
@@ -53,8 +54,9 @@ module lq_eq_ffe #(
   output wire pslverr;
 
   lq_core #(
-      .LANES(LANES),
-      .DFE  (0)
+      .LANES            (LANES),
+      .DFE              (0),
+      .TIMING_BIAS_RESET(TIMING_BIAS_RESET)
   ) u_core (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -37,6 +37,8 @@ module lq_regs #(
     ing_los_clear,
     ing_cal_busy,
     ing_cal_done,
+    ing_cal_ampl,
+    ing_cal_ampl_valid,
     cfg_main_pos,
     cfg_thresh_init,
     cfg_gate_thresh,
@@ -138,6 +140,8 @@ module lq_regs #(
   input wire ing_los_clear;
   input wire ing_cal_busy;
   input wire ing_cal_done;
+  input wire [LQ_CAL_AMPL_W-1:0] ing_cal_ampl;
+  input wire ing_cal_ampl_valid;
 
   // Coefficient sets
   output wire [LQ_MAIN_W-1:0] cfg_main_pos;
@@ -205,6 +209,7 @@ module lq_regs #(
   wire                 hit_los_off = (paddr == LQ_REG_LOS_OFF);
   wire                 hit_cal_words = (paddr == LQ_REG_CAL_WORDS);
   wire                 hit_cal_shift = (paddr == LQ_REG_CAL_SHIFT);
+  wire                 hit_cal_ampl = (paddr == LQ_REG_CAL_AMPL);
 
   wire                 hit_main_pos = (paddr == LQ_REG_MAIN_POS);
   wire                 hit_gate_thresh = (paddr == LQ_REG_GATE_THRESH);
@@ -258,8 +263,9 @@ module lq_regs #(
 
   wire hit_shadow = (|hit_shadow_coef) | hit_shadow_h1 | (|hit_shadow_thr);
 
-  wire dec_read_only = hit_id | hit_config | hit_status | hit_sat_count | (|hit_active_coef) |
-      hit_active_h1 | (|hit_active_thr) | hit_active_gated | hit_shadow_gated | hit_commit_count;
+  wire dec_read_only = hit_id | hit_config | hit_status | hit_sat_count | hit_cal_ampl |
+      (|hit_active_coef) | hit_active_h1 | (|hit_active_thr) | hit_active_gated |
+      hit_shadow_gated | hit_commit_count;
 
   wire dec_writable = hit_ctrl | hit_cmd | hit_irq_status | hit_irq_enable | (|hit_trim) |
       hit_los_level | hit_los_window | hit_los_on | hit_los_off | hit_cal_words | hit_cal_shift |
@@ -350,7 +356,7 @@ module lq_regs #(
       cal_shift <= LQ_CAL_SHIFT_RESET[LQ_CAL_SHIFT_W-1:0];
       main_pos <= LQ_MAIN_POS_RESET[LQ_MAIN_W-1:0];
       gate_thresh <= LQ_GATE_THRESH_RESET[LQ_GATE_THRESH_W-1:0];
-      gate_en <= 1'b0;
+      gate_en <= LQ_GATE_CTRL_RESET[LQ_GATE_CTRL_EN];
       thresh_init <= {
         LQ_THRESH_INIT2_RESET[LQ_THR_W-1:0],
         LQ_THRESH_INIT1_RESET[LQ_THR_W-1:0],
@@ -544,6 +550,10 @@ module lq_regs #(
         ({LQ_CAL_WORDS_W{hit_cal_words}} & cal_words);
     read_value[LQ_CAL_SHIFT_W-1:0] = read_value[LQ_CAL_SHIFT_W-1:0] |
         ({LQ_CAL_SHIFT_W{hit_cal_shift}} & cal_shift);
+    read_value[LQ_CAL_AMPL_W-1:0] = read_value[LQ_CAL_AMPL_W-1:0] |
+        ({LQ_CAL_AMPL_W{hit_cal_ampl}} & ing_cal_ampl);
+    read_value[LQ_CAL_AMPL_VALID] = read_value[LQ_CAL_AMPL_VALID] |
+        (hit_cal_ampl & ing_cal_ampl_valid);
 
     // Coefficient sets
     for (tap = 0; tap < LQ_TAPS; tap = tap + 1) begin

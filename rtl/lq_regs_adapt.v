@@ -2,7 +2,9 @@
 // lq_regs_adapt.v : adaptation and timing recovery registers
 // ============================================================================
 
-module lq_regs_adapt (
+module lq_regs_adapt #(
+    parameter integer TIMING_BIAS_RESET = 0
+) (
     clk,
     rst_n,
     bus_addr,
@@ -19,6 +21,7 @@ module lq_regs_adapt (
     cfg_adapt_ffe,
     cfg_adapt_h1,
     cfg_adapt_level,
+    cfg_adapt_seed,
     cfg_step_acq,
     cfg_step_trk,
     cfg_commit_intvl,
@@ -29,6 +32,7 @@ module lq_regs_adapt (
     cfg_timing_hold,
     cfg_gain,
     cfg_phase_step,
+    cfg_timing_bias,
     reg_phase_wr,
     reg_rail_clear,
     ctl_run_t,
@@ -54,15 +58,18 @@ module lq_regs_adapt (
   localparam integer GAINS_W        = 4 * LQ_GAIN_W;
   localparam integer GATE_COUNT_W   = 16;
   localparam integer RAIL_W         = 2;
-  localparam integer ADAPT_CTRL_W   = LQ_ADAPT_CTRL_LEVEL + 1;
+  localparam integer ADAPT_CTRL_W   = LQ_ADAPT_CTRL_SEED + 1;
   localparam integer TIMING_CTRL_W  = LQ_TIMING_CTRL_HOLD + 1;
   localparam integer ADAPT_STATUS_W = LQ_ADAPT_STATUS_RELEASE + 1;
+
+  localparam [LQ_TIMING_BIAS_W-1:0] BIAS_RESET = TIMING_BIAS_RESET[LQ_TIMING_BIAS_W-1:0];
 
   localparam [ADAPT_CTRL_W-1:0] CTRL_BIT = 1;
   localparam [ADAPT_CTRL_W-1:0] ADAPT_CTRL_FIELDS =
       (CTRL_BIT << LQ_ADAPT_CTRL_RUN)    | (CTRL_BIT << LQ_ADAPT_CTRL_TRACK) |
       (CTRL_BIT << LQ_ADAPT_CTRL_FREEZE) | (CTRL_BIT << LQ_ADAPT_CTRL_FFE)   |
-      (CTRL_BIT << LQ_ADAPT_CTRL_H1)     | (CTRL_BIT << LQ_ADAPT_CTRL_LEVEL);
+      (CTRL_BIT << LQ_ADAPT_CTRL_H1)     | (CTRL_BIT << LQ_ADAPT_CTRL_LEVEL) |
+      (CTRL_BIT << LQ_ADAPT_CTRL_SEED);
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -91,6 +98,7 @@ module lq_regs_adapt (
   output wire cfg_adapt_ffe;
   output wire cfg_adapt_h1;
   output wire cfg_adapt_level;
+  output wire cfg_adapt_seed;
   output wire [SHIFTS_W-1:0] cfg_step_acq;
   output wire [SHIFTS_W-1:0] cfg_step_trk;
   output wire [LQ_INTVL_W-1:0] cfg_commit_intvl;
@@ -107,6 +115,7 @@ module lq_regs_adapt (
   output wire cfg_timing_hold;
   output wire [GAINS_W-1:0] cfg_gain;
   output wire [LQ_PHASE_STEP_W-1:0] cfg_phase_step;
+  output wire [LQ_TIMING_BIAS_W-1:0] cfg_timing_bias;
   output wire reg_phase_wr;
   output wire [RAIL_W-1:0] reg_rail_clear;
   input wire ctl_run_t;
@@ -132,6 +141,7 @@ module lq_regs_adapt (
   wire                 hit_phase_code = (bus_addr == LQ_REG_PHASE_CODE);
   wire                 hit_timing_status = (bus_addr == LQ_REG_TIMING_STATUS);
   wire                 hit_timing_integ = (bus_addr == LQ_REG_TIMING_INTEG);
+  wire                 hit_timing_bias = (bus_addr == LQ_REG_TIMING_BIAS);
 
   wire [LQ_LEVELS-1:0] hit_level_init;
   wire [LQ_LEVELS-1:0] hit_level;
@@ -158,7 +168,7 @@ module lq_regs_adapt (
 
   wire dec_writable = hit_adapt_ctrl | hit_step_acq | hit_step_trk | hit_commit_intvl |
       (|hit_level_init) | hit_gate_period | hit_gate_length | hit_timing_ctrl | hit_timing_gain |
-      hit_phase_step | hit_phase_code | hit_timing_status;
+      hit_phase_step | hit_phase_code | hit_timing_status | hit_timing_bias;
 
   // ---------------------------------------------------------------------------
   // Write checks
@@ -172,22 +182,23 @@ module lq_regs_adapt (
   assign blk_hit   = dec_read_only | dec_writable;
   assign blk_error = bus_write & (dec_read_only | write_refused);
 
-  wire                          accept = bus_write & ~blk_error;
+  wire                           accept = bus_write & ~blk_error;
 
   // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
-  reg     [   ADAPT_CTRL_W-1:0] adapt_ctrl;
-  reg     [       SHIFTS_W-1:0] step_acq;
-  reg     [       SHIFTS_W-1:0] step_trk;
-  reg     [     LQ_INTVL_W-1:0] commit_intvl;
-  reg     [    LQ_LEVELS_W-1:0] level_init;
-  reg     [   GATE_COUNT_W-1:0] gate_period;
-  reg     [   GATE_COUNT_W-1:0] gate_length;
-  reg     [        GAINS_W-1:0] timing_gain;
-  reg     [LQ_PHASE_STEP_W-1:0] phase_step;
+  reg     [    ADAPT_CTRL_W-1:0] adapt_ctrl;
+  reg     [        SHIFTS_W-1:0] step_acq;
+  reg     [        SHIFTS_W-1:0] step_trk;
+  reg     [      LQ_INTVL_W-1:0] commit_intvl;
+  reg     [     LQ_LEVELS_W-1:0] level_init;
+  reg     [    GATE_COUNT_W-1:0] gate_period;
+  reg     [    GATE_COUNT_W-1:0] gate_length;
+  reg     [         GAINS_W-1:0] timing_gain;
+  reg     [ LQ_PHASE_STEP_W-1:0] phase_step;
+  reg     [LQ_TIMING_BIAS_W-1:0] timing_bias;
 
-  integer                       level;
+  integer                        level;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,6 +217,7 @@ module lq_regs_adapt (
       timing_ctrl <= {TIMING_CTRL_W{1'b0}};
       timing_gain <= LQ_TIMING_GAIN_RESET[GAINS_W-1:0];
       phase_step <= LQ_PHASE_STEP_RESET[LQ_PHASE_STEP_W-1:0];
+      timing_bias <= BIAS_RESET;
     end else if (accept) begin
       if (hit_adapt_ctrl) adapt_ctrl <= bus_wdata[ADAPT_CTRL_W-1:0] & ADAPT_CTRL_FIELDS;
       if (hit_step_acq) step_acq <= bus_wdata[SHIFTS_W-1:0];
@@ -219,6 +231,7 @@ module lq_regs_adapt (
       if (hit_timing_ctrl) timing_ctrl <= bus_wdata[TIMING_CTRL_W-1:0];
       if (hit_timing_gain) timing_gain <= bus_wdata[GAINS_W-1:0];
       if (hit_phase_step) phase_step <= bus_wdata[LQ_PHASE_STEP_W-1:0];
+      if (hit_timing_bias) timing_bias <= bus_wdata[LQ_TIMING_BIAS_W-1:0];
     end
   end
 
@@ -228,6 +241,7 @@ module lq_regs_adapt (
   assign cfg_adapt_ffe    = adapt_ctrl[LQ_ADAPT_CTRL_FFE];
   assign cfg_adapt_h1     = adapt_ctrl[LQ_ADAPT_CTRL_H1];
   assign cfg_adapt_level  = adapt_ctrl[LQ_ADAPT_CTRL_LEVEL];
+  assign cfg_adapt_seed   = adapt_ctrl[LQ_ADAPT_CTRL_SEED];
   assign cfg_step_acq     = step_acq;
   assign cfg_step_trk     = step_trk;
   assign cfg_commit_intvl = commit_intvl;
@@ -238,6 +252,7 @@ module lq_regs_adapt (
   assign cfg_timing_hold  = timing_hold;
   assign cfg_gain         = timing_gain;
   assign cfg_phase_step   = phase_step;
+  assign cfg_timing_bias  = timing_bias;
 
   // ---------------------------------------------------------------------------
   // Strobes to timing recovery
@@ -270,6 +285,9 @@ module lq_regs_adapt (
 
   wire [LQ_DATA_W-1:0] integ_read = {
     {(LQ_DATA_W - LQ_INTEG_W) {tim_integ[LQ_INTEG_W-1]}}, tim_integ
+  };
+  wire [LQ_DATA_W-1:0] bias_read = {
+    {(LQ_DATA_W - LQ_TIMING_BIAS_W) {timing_bias[LQ_TIMING_BIAS_W-1]}}, timing_bias
   };
 
   // One-hot select, so the mux is an AND-OR tree
@@ -306,7 +324,8 @@ module lq_regs_adapt (
     read_value[LQ_PHASE_W-1:0] = read_value[LQ_PHASE_W-1:0] |
         ({LQ_PHASE_W{hit_phase_code}} & phase_code);
     read_value[RAIL_W-1:0] = read_value[RAIL_W-1:0] | ({RAIL_W{hit_timing_status}} & tim_rail);
-    read_value = read_value | ({LQ_DATA_W{hit_timing_integ}} & integ_read);
+    read_value = read_value | ({LQ_DATA_W{hit_timing_integ}} & integ_read) |
+        ({LQ_DATA_W{hit_timing_bias}} & bias_read);
   end
 
   assign blk_rdata = {LQ_DATA_W{bus_read & blk_hit}} & read_value;
