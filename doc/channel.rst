@@ -29,6 +29,8 @@ The signal passes through the following stages:
 7. AC coupling is a one-pole high-pass that starts at the channel's mean.
 8. A gain fixed per channel places the largest noiseless sample at the
    nominal phase at 54 LSB, so noise has headroom before the ADC saturates.
+   A swing factor can scale signal and noise together after this gain, which
+   gives a smaller swing at the same SNR.
 9. The waveform is sampled at the commanded phase. Per-sub-ADC offsets can be
    added (sub-ADC = stream index mod 16). The ADC rounds half up and saturates
    to -64..63.
@@ -350,8 +352,8 @@ of statistical spread.
 ``make channel_check`` checks the model's parts and its expected behaviour.
 It confirms the PRBS31 recurrence, the Gray map and the bit order, the FFT
 against a direct DFT, ADC rounding and saturation, unit RMS of the thermal
-noise, the gain, continuity across frames, the PHY delay of the phase code and
-the sub-ADC offsets. It also confirms that the main cursor falls with fibre
+noise, the gain, continuity across frames, the PHY delay of the phase code,
+the sub-ADC offsets and the swing factor. It also confirms that the main cursor falls with fibre
 length, that back-to-back at 0.5 LSB of noise gives no errors, that the serial
 equalizer's SER falls with lower noise, that the FFE opens the 3 km eye and the
 DFE improves on it, and that the noise levels file is complete and at SER 1e-4.

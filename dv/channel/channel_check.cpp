@@ -160,6 +160,16 @@ void check_phy() {
   for (int k = 0; k < kSubAdcs; ++k)
     worst = std::max(worst, std::fabs(difference[k] / (words * lanes / kSubAdcs) - offsets[k]));
   check(worst < 0.3, "sub-ADC offsets follow the stream index", format("worst %.3f LSB", worst));
+
+  // Swing scales signal and noise together
+  Phy swing_phy(params, 2.0, 13);
+  Phy nominal_phy(params, 2.0, 13);
+  const double gain = std::pow(10.0, -6.0 / 20.0);
+  swing_phy.set_swing(gain);
+  double error = 0.0;
+  for (int64_t k = 0; k < 4096; ++k)
+    error = std::max(error, std::fabs(swing_phy.analogue(k, kPhaseMid) - gain * nominal_phy.analogue(k, kPhaseMid)));
+  check(error < 1e-9, "swing scales signal and noise by the same gain", format("max error %.2e LSB", error));
 }
 
 // ----------------------------------------------------------------------------

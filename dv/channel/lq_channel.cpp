@@ -379,7 +379,7 @@ void Phy::set_offsets(const std::vector<double>& offsets) {
 
 double Phy::analogue(int64_t symbol, int phase_code) {
   int64_t index = symbol * kOversample + channel_.nominal_offset() + (phase_code - kPhaseMid);
-  return channel_.signal(index) + noise_lsb_ * channel_.noise(index);
+  return swing_ * (channel_.signal(index) + noise_lsb_ * channel_.noise(index));
 }
 
 void Phy::word(int lanes, int phase_code, std::vector<int>& samples) {

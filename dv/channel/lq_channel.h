@@ -168,6 +168,11 @@ class Phy {
   double analogue(int64_t symbol, int phase_code);
 
   void set_offsets(const std::vector<double>& offsets);
+
+  // Signal and noise are scaled together, so the SNR is kept. The sub-ADC
+  // offsets are not scaled.
+  void set_swing(double gain) { swing_ = gain; }
+  double swing() const { return swing_; }
   uint8_t level(int64_t symbol) { return channel_.level(symbol); }
   int64_t symbols_sent() const { return next_symbol_; }
   int applied_phase() const { return phase_history_.front(); }
@@ -177,6 +182,7 @@ class Phy {
  private:
   Channel channel_;
   double noise_lsb_;
+  double swing_ = 1.0;
   std::vector<double> offsets_;
   std::deque<int> phase_history_;
   int64_t next_symbol_ = 0;

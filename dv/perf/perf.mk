@@ -16,7 +16,7 @@ PERF_HDR      := $(wildcard $(PERF_SRC)/*.h dv/channel/*.h dv/model/*.h) dv/tb/l
 PERF_INC      := $(foreach dir,$(PERF_SRC) dv/channel dv/model dv/tb sw,-I$(abspath $(dir)))
 PERF_UNITS    := lq_ffe lq_adapt
 
-.PHONY: converge converge20 curve curve20 toggles toggles20 perf_build perf_build20
+.PHONY: converge converge20 swing swing20 curve curve20 toggles toggles20 perf_build perf_build20
 
 # ----------------------------------------------------------------------------
 # Builds: variant, lanes, DFE
@@ -46,44 +46,66 @@ perf_build: $(PERF_DIR)/ffe160/perf $(PERF_DIR)/dfe160/perf
 perf_build20: $(PERF_DIR)/ffe20/perf $(PERF_DIR)/dfe20/perf
 
 # ----------------------------------------------------------------------------
-# Runs: one job per channel and variant, then one summary
+# Cases: a channel, or a channel with offsets or at a reduced swing
 # ----------------------------------------------------------------------------
+# The swing cases use their own seed, so the 0 dB case is not a repeat of
+# the 2 km convergence run.
+PERF_SWING_SEED := 501
+
+$(foreach channel,$(PERF_CHANNELS),$(eval PERF_CASE_$(channel) := --channel $(channel)))
+PERF_CASE_offsets := --channel 2km --offsets
+PERF_CASE_swing0  := --channel 2km --seed $(PERF_SWING_SEED) --swing 0
+PERF_CASE_swing6  := --channel 2km --seed $(PERF_SWING_SEED) --swing -6
+PERF_CASE_swing10 := --channel 2km --seed $(PERF_SWING_SEED) --swing -10
+
+# Calibration at 20 lanes completes no block within the reset CAL_WORDS, so
+# the offset case runs at 160 lanes only. The 0 dB case is left out at 20
+# lanes to save CI time, because it differs from converge20 only in its seed.
+PERF_SWING_CASES   := offsets swing0 swing6 swing10
+PERF_SWING20_CASES := swing6 swing10
+
+# ----------------------------------------------------------------------------
+# Runs: one job per case and variant, then one summary
+# ----------------------------------------------------------------------------
+# Target, mode, lanes, variant, case
 define PERF_JOB_RULE
-perf_job_$(1)_$(2)_$(3)_$(4): $(PERF_DIR)/$(3)$(2)/perf
-	@$(PERF_DIR)/$(3)$(2)/perf $(1) $(PERF_LEVELS) --channel $(4) --flops $(PERF_DIR)/$(3)$(2)/flops.txt \
-	  $(PERF_ARGS) > $(PERF_DIR)/$(1)$(2)/$(3)_$(4).log 2>&1 || true
+perf_job_$(1)_$(4)_$(5): $(PERF_DIR)/$(4)$(3)/perf
+	@$(PERF_DIR)/$(4)$(3)/perf $(2) $(PERF_LEVELS) $(PERF_CASE_$(5)) --flops $(PERF_DIR)/$(4)$(3)/flops.txt \
+	  $(PERF_ARGS) > $(PERF_DIR)/$(1)/$(4)_$(5).log 2>&1 || true
 endef
 
-# A job that stops without its summary line counts as one failure
+# Target, mode, lanes, cases. A job that stops without its summary line
+# counts as one failure.
 define PERF_MODE_RULE
+$(foreach variant,$(PERF_VARIANTS),$(foreach case,$(4),$(eval $(call PERF_JOB_RULE,$(1),$(2),$(3),$(variant),$(case)))))
+
 $(1):
-	@rm -rf $(PERF_DIR)/$(2)$(3) && mkdir -p $(PERF_DIR)/$(2)$(3)
+	@rm -rf $(PERF_DIR)/$(1) && mkdir -p $(PERF_DIR)/$(1)
 	@$(MAKE) --no-print-directory -k -j$(PERF_JOBS) BUILD=$(BUILD) \
-	  $(foreach variant,$(PERF_VARIANTS),$(foreach channel,$(PERF_CHANNELS),perf_job_$(2)_$(3)_$(variant)_$(channel))) \
-	  > $(PERF_DIR)/$(2)$(3)/make.log 2>&1; \
+	  $(foreach variant,$(PERF_VARIANTS),$(foreach case,$(4),perf_job_$(1)_$(variant)_$(case))) \
+	  > $(PERF_DIR)/$(1)/make.log 2>&1; \
 	passed=0; failed=0; \
-	for variant in $(PERF_VARIANTS); do for channel in $(PERF_CHANNELS); do \
-	  log=$(PERF_DIR)/$(2)$(3)/$$$${variant}_$$$${channel}.log; \
+	for variant in $(PERF_VARIANTS); do for case in $(4); do \
+	  log=$(PERF_DIR)/$(1)/$$$${variant}_$$$${case}.log; \
 	  if [ -f $$$$log ]; then grep -v ' passed, .* failed$$$$' $$$$log; fi; \
 	  line=$$$$(grep -s ' passed, .* failed$$$$' $$$$log | tail -1); \
 	  if [ -z "$$$$line" ]; then \
-	    echo "FAIL $(2) $$$$variant $$$$channel stopped without a summary, see $$$$log"; \
+	    echo "FAIL $(1) $$$$variant $$$$case stopped without a summary, see $$$$log"; \
 	    failed=$$$$((failed + 1)); \
 	  else \
 	    passed=$$$$((passed + $$$$(echo "$$$$line" | awk '{print $$$$1}'))); \
 	    failed=$$$$((failed + $$$$(echo "$$$$line" | awk '{print $$$$3}'))); \
 	  fi; \
 	done; done; \
-	grep -s -A20 'Error' $(PERF_DIR)/$(2)$(3)/make.log | head -20; \
+	grep -s -A20 'Error' $(PERF_DIR)/$(1)/make.log | head -20; \
 	echo "$$$$passed passed, $$$$failed failed"; [ $$$$failed -eq 0 ]
 endef
 
-$(foreach mode,converge curve toggles,$(foreach lanes,160 20,$(foreach variant,$(PERF_VARIANTS), \
-  $(foreach channel,$(PERF_CHANNELS),$(eval $(call PERF_JOB_RULE,$(mode),$(lanes),$(variant),$(channel)))))))
-
-$(eval $(call PERF_MODE_RULE,converge,converge,160))
-$(eval $(call PERF_MODE_RULE,converge20,converge,20))
-$(eval $(call PERF_MODE_RULE,curve,curve,160))
-$(eval $(call PERF_MODE_RULE,curve20,curve,20))
-$(eval $(call PERF_MODE_RULE,toggles,toggles,160))
-$(eval $(call PERF_MODE_RULE,toggles20,toggles,20))
+$(eval $(call PERF_MODE_RULE,converge,converge,160,$(PERF_CHANNELS)))
+$(eval $(call PERF_MODE_RULE,converge20,converge,20,$(PERF_CHANNELS)))
+$(eval $(call PERF_MODE_RULE,swing,converge,160,$(PERF_SWING_CASES)))
+$(eval $(call PERF_MODE_RULE,swing20,converge,20,$(PERF_SWING20_CASES)))
+$(eval $(call PERF_MODE_RULE,curve,curve,160,$(PERF_CHANNELS)))
+$(eval $(call PERF_MODE_RULE,curve20,curve,20,$(PERF_CHANNELS)))
+$(eval $(call PERF_MODE_RULE,toggles,toggles,160,$(PERF_CHANNELS)))
+$(eval $(call PERF_MODE_RULE,toggles20,toggles,20,$(PERF_CHANNELS)))

@@ -13,14 +13,12 @@ constexpr int kResetCycles  = 4;
 constexpr int kDrainCycles  = 32;
 constexpr int kResetTimeout = 64;
 
-uint32_t field(int value, int width) { return static_cast<uint32_t>(value) & ((1u << width) - 1); }
-
 }  // namespace
 
 // ============================================================================
-// Settings
+// Register writes
 // ============================================================================
-bool BringUp::set(const std::string& assignment, std::string& error) {
+bool RegisterWrites::add(const std::string& assignment, std::string& error) {
   size_t equals = assignment.find('=');
   if (equals == std::string::npos) {
     error = "expected name=value: " + assignment;
@@ -34,53 +32,44 @@ bool BringUp::set(const std::string& assignment, std::string& error) {
     return false;
   }
 
-  std::map<std::string, uint32_t*> registers = {
-      {"step_acq", &step_acq},
-      {"step_trk", &step_trk},
-      {"commit_intvl", &commit_intvl},
-      {"timing_gain", &timing_gain},
-      {"phase_step", &phase_step},
-      {"seq_len_offset", &seq_len_offset},
-      {"seq_len_timing", &seq_len_timing},
-      {"seq_len_ffe", &seq_len_ffe},
-      {"seq_len_dfe", &seq_len_dfe},
-      {"cal_words", &cal_words},
-      {"cal_shift", &cal_shift},
-      {"gate_thresh", &gate_thresh},
-      {"gate_en", &gate_en},
-      {"gate_period", &gate_period},
-      {"gate_length", &gate_length},
+  std::map<std::string, std::pair<uint32_t, int>> registers = {
+      {"adapt_ctrl", {LQ_REG_ADAPT_CTRL, 32}},
+      {"step_acq", {LQ_REG_STEP_ACQ, 32}},
+      {"step_trk", {LQ_REG_STEP_TRK, 32}},
+      {"commit_intvl", {LQ_REG_COMMIT_INTVL, 32}},
+      {"gate_thresh", {LQ_REG_GATE_THRESH, 32}},
+      {"gate_ctrl", {LQ_REG_GATE_CTRL, 32}},
+      {"gate_period", {LQ_REG_GATE_PERIOD, 32}},
+      {"gate_length", {LQ_REG_GATE_LENGTH, 32}},
+      {"timing_gain", {LQ_REG_TIMING_GAIN, 32}},
+      {"phase_step", {LQ_REG_PHASE_STEP, 32}},
+      {"timing_bias", {LQ_REG_TIMING_BIAS, LQ_TIMING_BIAS_W}},
+      {"cal_words", {LQ_REG_CAL_WORDS, 32}},
+      {"cal_shift", {LQ_REG_CAL_SHIFT, 32}},
+      {"seq_len_offset", {LQ_REG_SEQ_LEN_OFFSET, 32}},
+      {"seq_len_timing", {LQ_REG_SEQ_LEN_TIMING, 32}},
+      {"seq_len_ffe", {LQ_REG_SEQ_LEN_FFE, 32}},
+      {"seq_len_dfe", {LQ_REG_SEQ_LEN_DFE, 32}},
   };
-  auto found = registers.find(name);
-  if (found != registers.end()) {
-    *found->second = static_cast<uint32_t>(value);
-    return true;
-  }
   for (int s = 0; s < lq::kLevels; ++s)
-    if (name == "level_init" + std::to_string(s)) {
-      level_init[s] = static_cast<int>(value);
-      return true;
-    }
+    registers["level_init" + std::to_string(s)] = {static_cast<uint32_t>(LQ_REG_LEVEL_INIT(s)), 10};
   for (int j = 0; j < lq::kThr; ++j)
-    if (name == "thresh_init" + std::to_string(j)) {
-      thresh_init[j] = static_cast<int>(value);
-      return true;
-    }
-  error = "unknown setting: " + name;
-  return false;
+    registers["thresh_init" + std::to_string(j)] = {static_cast<uint32_t>(LQ_REG_THRESH_INIT(j)), 10};
+
+  auto found = registers.find(name);
+  if (found == registers.end()) {
+    error = "unknown register: " + name;
+    return false;
+  }
+  int width = found->second.second;
+  uint32_t mask = width >= 32 ? 0xFFFFFFFFu : (1u << width) - 1;
+  writes.emplace_back(found->second.first, static_cast<uint32_t>(value) & mask);
+  text += (text.empty() ? "" : ", ") + assignment;
+  return true;
 }
 
-std::string BringUp::describe() const {
-  char text[480];
-  std::snprintf(text, sizeof text,
-                "STEP_ACQ 0x%04X, STEP_TRK 0x%04X, COMMIT_INTVL %u, TIMING_GAIN 0x%04X, PHASE_STEP %u, "
-                "SEQ_LEN %u/%u/%u/%u, CAL_WORDS %u, CAL_SHIFT %u, GATE_THRESH %u, GATE_CTRL.EN %u, GATE_PERIOD %u, "
-                "GATE_LENGTH %u, "
-                "LEVEL_INIT %d %d %d %d, THRESH_INIT %d %d %d",
-                step_acq, step_trk, commit_intvl, timing_gain, phase_step, seq_len_offset, seq_len_timing,
-                seq_len_ffe, seq_len_dfe, cal_words, cal_shift, gate_thresh, gate_en, gate_period, gate_length, level_init[0], level_init[1],
-                level_init[2], level_init[3], thresh_init[0], thresh_init[1], thresh_init[2]);
-  return text;
+std::string RegisterWrites::describe() const {
+  return text.empty() ? "registers at reset except MAIN_POS" : "registers at reset except MAIN_POS, " + text;
 }
 
 const char* step_name(uint32_t seq_state) {
@@ -206,28 +195,12 @@ std::vector<uint8_t> PerfBench::sent_levels(int64_t count) {
 // ----------------------------------------------------------------------------
 // Bring-up
 // ----------------------------------------------------------------------------
-void PerfBench::bring_up(const BringUp& settings) {
+void PerfBench::bring_up(const RegisterWrites& extra) {
   harness_->hard_reset(kResetCycles);
   armed_ = true;
 
   write(LQ_REG_MAIN_POS, static_cast<uint32_t>(main_pos_));
-  write(LQ_REG_STEP_ACQ, settings.step_acq);
-  write(LQ_REG_STEP_TRK, settings.step_trk);
-  write(LQ_REG_COMMIT_INTVL, settings.commit_intvl);
-  write(LQ_REG_TIMING_GAIN, settings.timing_gain);
-  write(LQ_REG_PHASE_STEP, settings.phase_step);
-  write(LQ_REG_SEQ_LEN_OFFSET, settings.seq_len_offset);
-  write(LQ_REG_SEQ_LEN_TIMING, settings.seq_len_timing);
-  write(LQ_REG_SEQ_LEN_FFE, settings.seq_len_ffe);
-  if (kPerfDfe) write(LQ_REG_SEQ_LEN_DFE, settings.seq_len_dfe);
-  write(LQ_REG_CAL_WORDS, settings.cal_words);
-  write(LQ_REG_CAL_SHIFT, settings.cal_shift);
-  write(LQ_REG_GATE_THRESH, settings.gate_thresh);
-  write(LQ_REG_GATE_CTRL, settings.gate_en << LQ_GATE_CTRL_EN);
-  write(LQ_REG_GATE_PERIOD, settings.gate_period);
-  write(LQ_REG_GATE_LENGTH, settings.gate_length);
-  for (int s = 0; s < lq::kLevels; ++s) write(LQ_REG_LEVEL_INIT(s), field(settings.level_init[s], 10));
-  for (int j = 0; j < lq::kThr; ++j) write(LQ_REG_THRESH_INIT(j), field(settings.thresh_init[j], 10));
+  for (const auto& entry : extra.writes) write(entry.first, entry.second);
   write(LQ_REG_SEQ_CTRL, (1u << LQ_SEQ_CTRL_EN) | (1u << LQ_SEQ_CTRL_AUTO));
 
   // Cold start at the main position; AUTO starts the sequencer with it
@@ -241,8 +214,8 @@ void PerfBench::bring_up(const BringUp& settings) {
       break;
     }
 
-  int thresh_init[lq::kThr];
-  for (int j = 0; j < lq::kThr; ++j) thresh_init[j] = settings.thresh_init[j];
+  // The model is compared only after measure() loads the block's set
+  const int thresh_init[lq::kThr] = {LQ_THRESH_INIT0_RESET, LQ_THRESH_INIT1_RESET, LQ_THRESH_INIT2_RESET};
   datapath_.cold_start(main_pos_, thresh_init);
   words_in_ = 0;
   words_out_ = 0;

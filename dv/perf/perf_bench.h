@@ -7,6 +7,7 @@
 #include <deque>
 #include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "lq_channel.h"
@@ -34,30 +35,14 @@ constexpr const char* kPerfVariant = kPerfDfe ? "lq_eq_dfe" : "lq_eq_ffe";
 constexpr const char* kPerfTopName = kPerfDfe ? "lq_eq_dfe" : "lq_eq_ffe";
 
 // ----------------------------------------------------------------------------
-// Bring-up settings, written before the cold start (reset values unless set)
+// Register writes ahead of the cold start, for exploring other reset values
 // ----------------------------------------------------------------------------
-struct BringUp {
-  uint32_t step_acq       = LQ_STEP_ACQ_RESET;
-  uint32_t step_trk       = LQ_STEP_TRK_RESET;
-  uint32_t commit_intvl   = LQ_COMMIT_INTVL_RESET;
-  uint32_t timing_gain    = LQ_TIMING_GAIN_RESET;
-  uint32_t phase_step     = LQ_PHASE_STEP_RESET;
-  uint32_t seq_len_offset = LQ_SEQ_LEN_OFFSET_RESET;
-  uint32_t seq_len_timing = LQ_SEQ_LEN_TIMING_RESET;
-  uint32_t seq_len_ffe    = LQ_SEQ_LEN_FFE_RESET;
-  uint32_t seq_len_dfe    = LQ_SEQ_LEN_DFE_RESET;
-  uint32_t cal_words      = LQ_CAL_WORDS_RESET;
-  uint32_t cal_shift      = LQ_CAL_SHIFT_RESET;
-  uint32_t gate_thresh    = LQ_GATE_THRESH_RESET;
-  uint32_t gate_en        = 1;
-  uint32_t gate_period    = LQ_GATE_PERIOD_RESET;
-  uint32_t gate_length    = LQ_GATE_LENGTH_RESET;
-  int level_init[lq::kLevels] = {LQ_LEVEL_INIT0_RESET, LQ_LEVEL_INIT1_RESET, LQ_LEVEL_INIT2_RESET,
-                                 LQ_LEVEL_INIT3_RESET};
-  int thresh_init[lq::kThr]   = {LQ_THRESH_INIT0_RESET, LQ_THRESH_INIT1_RESET, LQ_THRESH_INIT2_RESET};
+struct RegisterWrites {
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  std::string text;
 
   // name=value, names as the registers in lower case
-  bool set(const std::string& assignment, std::string& error);
+  bool add(const std::string& assignment, std::string& error);
   std::string describe() const;
 };
 
@@ -101,8 +86,9 @@ class PerfBench {
   void write(uint32_t addr, uint32_t data);
   uint32_t read(uint32_t addr);
 
-  // Hard reset, settings, then the cold start with the sequencer on AUTO
-  void bring_up(const BringUp& settings);
+  // Hard reset, MAIN_POS and any extra writes, then the cold start with the
+  // sequencer on AUTO. Every other register keeps its reset value.
+  void bring_up(const RegisterWrites& extra);
 
   // PHY words back to back until count more have been accepted
   void stream(int64_t count);

@@ -40,18 +40,8 @@ constexpr int     kGateMinimum     = 4;
 constexpr uint64_t kBlockSeed      = 201;
 constexpr uint64_t kEvalSeed       = 301;
 
-// Bring-up of every run, over the register reset values. The DFE variant
-// skips the FFE step so that h1, not the first post-cursor tap, takes the
-// first post-cursor from the start.
-const char* const kRunSettings[] = {
-    "commit_intvl=4",    "gate_period=256",  "cal_shift=14",     "gate_thresh=2",    "seq_len_timing=0",
-    "level_init0=-300",  "level_init1=-100", "level_init2=100",  "level_init3=300",  "thresh_init0=-200",
-    "thresh_init2=200",
-};
-const char* const kVariantSettings[] = {
-    kPerfDfe ? "seq_len_ffe=0" : "seq_len_ffe=10240",
-    "seq_len_dfe=10240",
-};
+// Fixed sub-ADC offsets in LSB, each value of -4 to +4 at least once
+constexpr double kOffsetPattern[lq::kSubAdc] = {-4, 3, 1, -1, -3, 4, 2, 0, -2, -4, 3, 1, -1, -3, 4, 2};
 
 struct Options {
   std::string mode;
@@ -62,7 +52,10 @@ struct Options {
   int64_t measure = kMeasureSymbols;
   int replay = kReplayWords;
   int64_t trace = 0;
-  BringUp settings;
+  uint64_t seed = kBlockSeed;
+  double swing_db = 0.0;
+  bool offsets = false;
+  RegisterWrites extra;
 };
 
 struct Tally {
@@ -84,6 +77,20 @@ void print_state(const BlockState& state) {
               state.levels[0], state.levels[1], state.levels[2], state.levels[3]);
   for (int k = 0; k < lq::kSubAdc; ++k) std::printf(" %d", state.trims[k]);
   std::printf("\n");
+}
+
+// Swing relative to the channel's nominal swing, and the offsets on request
+void configure_phy(PerfBench& bench, const Options& options) {
+  bench.phy().set_swing(std::pow(10.0, options.swing_db / 20.0));
+  if (options.offsets) bench.phy().set_offsets(std::vector<double>(kOffsetPattern, kOffsetPattern + lq::kSubAdc));
+}
+
+void print_run(const ChannelParams& params, const NoiseLevel& level, const Options& options, uint64_t seed) {
+  std::printf("%s %s, noise %.4f LSB, P %d, serial phase code %d, seed %llu", params.name.c_str(), kPerfVariant,
+              level.noise_lsb * std::pow(10.0, options.swing_db / 20.0), level.main_pos, level.phase_code,
+              static_cast<unsigned long long>(seed));
+  if (options.swing_db != 0.0) std::printf(", swing %+.0f dB", options.swing_db);
+  if (options.offsets) std::printf(", sub-ADC offsets -4 to +4 LSB");
 }
 
 // Bring-up in steps of trace words, each followed by a line of state
@@ -125,7 +132,8 @@ BlockState freeze(PerfBench& bench, bool hold_timing) {
 void run_converge(const Options& options, const ChannelParams& params, const NoiseLevel& level, uint64_t seed,
                   Tally& tally) {
   PerfBench bench(params, level.noise_lsb, level.main_pos, level.phase_code, seed);
-  bench.bring_up(options.settings);
+  configure_phy(bench, options);
+  bench.bring_up(options.extra);
   stream_traced(bench, words_for(options.budget), options.trace);
   int64_t frozen_at = bench.symbols_in();
   BlockState state = freeze(bench, false);
@@ -177,8 +185,8 @@ void run_converge(const Options& options, const ChannelParams& params, const Noi
   tally.check(match_pass);
   tally.check(rail_pass);
 
-  std::printf("%s %s, noise %.4f LSB, P %d, serial phase code %d, frozen at %lld symbols\n", params.name.c_str(),
-              kPerfVariant, level.noise_lsb, level.main_pos, level.phase_code, static_cast<long long>(frozen_at));
+  print_run(params, level, options, seed);
+  std::printf(", frozen at %lld symbols\n", static_cast<long long>(frozen_at));
   print_state(state);
   std::printf("  SNR  block %6.2f dB, serial %6.2f dB, limit >= %6.2f dB                      %s\n", block_snr,
               serial_snr, serial_snr - kSnrMargin, verdict(snr_pass));
@@ -231,7 +239,7 @@ double evaluate_serial(const channel_model::Capture& capture, double noise_lsb, 
 void run_curve(const ChannelParams& params, const NoiseLevel& level, uint64_t seed, uint64_t eval_seed,
                const Options& options, Tally& tally) {
   PerfBench bench(params, level.noise_lsb, level.main_pos, level.phase_code, seed);
-  bench.bring_up(options.settings);
+  bench.bring_up(options.extra);
 
   // Block state at every checkpoint, read while no word is on the port
   std::vector<BlockState> block;
@@ -263,9 +271,8 @@ void run_curve(const ChannelParams& params, const NoiseLevel& level, uint64_t se
   std::string problem = bench.problem();
   bool pass = problem.empty() && serial_states.size() == block.size();
 
-  std::printf("%s %s, noise %.4f LSB, P %d, serial phase code %d\n", params.name.c_str(), kPerfVariant,
-              level.noise_lsb, level.main_pos, level.phase_code);
-  std::printf("  %-9s %-7s %5s %11s %11s %8s\n", "symbols", "step", "code", "block dB", "serial dB", "diff dB");
+  print_run(params, level, options, seed);
+  std::printf("\n  %-9s %-7s %5s %11s %11s %8s\n", "symbols", "step", "code", "block dB", "serial dB", "diff dB");
   for (size_t c = 0; c < block.size() && c < serial_states.size(); ++c) {
     double block_snr = evaluate_block(capture, level.noise_lsb, block[c]);
     double serial_snr = evaluate_serial(capture, level.noise_lsb, level, serial_states[c]);
@@ -458,7 +465,9 @@ void run_toggles(const Options& options, const ChannelParams& params, const Nois
   });
 
   // Converged state, then traffic recorded at its phase
-  bench.bring_up(options.settings);
+  configure_phy(bench, options);
+  bench.bring_up(options.extra);
+  uint32_t gate_thresh = bench.read(LQ_REG_GATE_THRESH);
   bench.stream(words_for(options.budget));
   BlockState state = freeze(bench, true);
   std::vector<std::vector<int>> recording(kWarmWords + options.replay);
@@ -471,7 +480,7 @@ void run_toggles(const Options& options, const ChannelParams& params, const Nois
 
   ToggleCase acquisition;
   acquisition.name = "acquisition";
-  acquisition.gate_thresh = options.settings.gate_thresh;
+  acquisition.gate_thresh = gate_thresh;
   ToggleCase converged = acquisition;
   converged.name = "tracking, converged";
   converged.track = true;
@@ -494,13 +503,6 @@ void run_toggles(const Options& options, const ChannelParams& params, const Nois
 // ============================================================================
 bool parse(int argc, char** argv, Options& options) {
   if (argc < 3) return false;
-  std::string error;
-  for (const char* setting : kRunSettings) options.settings.set(setting, error);
-  for (const char* setting : kVariantSettings) options.settings.set(setting, error);
-  if (!error.empty()) {
-    std::fprintf(stderr, "%s\n", error.c_str());
-    return false;
-  }
   options.mode = argv[1];
   options.levels_path = argv[2];
   for (int a = 3; a < argc; ++a) {
@@ -518,12 +520,20 @@ bool parse(int argc, char** argv, Options& options) {
       options.trace = std::atoll(argv[++a]);
     } else if (arg == "--replay" && a + 1 < argc) {
       options.replay = std::atoi(argv[++a]);
-    } else if (!options.settings.set(arg, error)) {
+    } else if (arg == "--seed" && a + 1 < argc) {
+      options.seed = std::strtoull(argv[++a], nullptr, 0);
+    } else if (arg == "--swing" && a + 1 < argc) {
+      options.swing_db = std::atof(argv[++a]);
+    } else if (arg == "--offsets") {
+      options.offsets = true;
+    } else if (!options.extra.add(arg, error)) {
       std::fprintf(stderr, "%s\n", error.c_str());
       return false;
     }
   }
-  return options.mode == "converge" || options.mode == "curve" || (options.mode == "toggles" && !options.flops_path.empty());
+  // The curve is evaluated on a separate segment at the nominal swing
+  if (options.mode == "curve") return options.swing_db == 0.0 && !options.offsets;
+  return options.mode == "converge" || (options.mode == "toggles" && !options.flops_path.empty());
 }
 
 }  // namespace
@@ -533,7 +543,7 @@ int main(int argc, char** argv) {
   if (!parse(argc, argv, options)) {
     std::fprintf(stderr,
                  "usage: %s converge|curve|toggles LEVELS [--channel NAME]... [--flops LIST] [--budget SYMBOLS] "
-                 "[--measure SYMBOLS] [--replay WORDS] [register=value]...\n",
+                 "[--measure SYMBOLS] [--replay WORDS] [--seed N] [--swing DB] [--offsets] [register=value]...\n",
                  argv[0]);
     std::printf("0 passed, 1 failed\n");
     return 1;
@@ -551,7 +561,7 @@ int main(int argc, char** argv) {
   }
 
   std::printf("%s, %s, LANES = %d\n  %s\n", options.mode.c_str(), kPerfVariant, kPerfLanes,
-              options.settings.describe().c_str());
+              options.extra.describe().c_str());
   const std::vector<ChannelParams>& table = channel_model::channel_table();
   for (size_t index = 0; index < table.size(); ++index) {
     const ChannelParams& params = table[index];
@@ -568,11 +578,11 @@ int main(int argc, char** argv) {
     const int failed_before = tally.failed;
     try {
       if (options.mode == "converge")
-        run_converge(options, params, *level, kBlockSeed + index, tally);
+        run_converge(options, params, *level, options.seed + index, tally);
       else if (options.mode == "curve")
-        run_curve(params, *level, kBlockSeed + index, kEvalSeed + index, options, tally);
+        run_curve(params, *level, options.seed + index, kEvalSeed + index, options, tally);
       else
-        run_toggles(options, params, *level, kBlockSeed + index, tally);
+        run_toggles(options, params, *level, options.seed + index, tally);
     } catch (const std::exception& error) {
       std::printf("%s %s: stopped, %s  FAIL\n", params.name.c_str(), kPerfVariant, error.what());
       tally.check(false);
