@@ -2,18 +2,36 @@
 # lq_eq.sdc : clock and port constraints, both variants
 # ============================================================================
 
-# Clock, 53.125 GBd divided by 160 symbols (ps)
+# ----------------------------------------------------------------------------
+# Clock
+# ----------------------------------------------------------------------------
+# 53.125 GBd divided by 160 symbols, in ps. The uncertainty holds the jitter
+# of the clock source and the skew to the blocks on either side.
 set clk_period 3012
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 60 [get_clocks clk]
 
-# Port budgets
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay  -clock clk -max [expr {0.25 * $clk_period}] $data_inputs
-set_input_delay  -clock clk -min 20 $data_inputs
-set_output_delay -clock clk -max [expr {0.25 * $clk_period}] [all_outputs]
-set_output_delay -clock clk -min 20 [all_outputs]
+# ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+# Every neighbour launches from and captures into flops on clk. A quarter of
+# the period is left outside the block for the far flop and the wire to it.
+# The minimum of 20 ps lies below the fastest clock-to-output of an ASAP7
+# flop at the fast corner (about 32 ps), so hold is checked against an earlier
+# change than any neighbour can make.
+set port_max [expr {0.25 * $clk_period}]
+set port_min 20
+set inputs   [delete_from_list [all_inputs] [get_ports clk]]
 
-# The reset is asynchronous and released through the reset synchronizers, so
-# only their recovery to the clock matters and the port itself is not timed.
+set_input_delay  -clock clk -max $port_max $inputs
+set_input_delay  -clock clk -min $port_min $inputs
+set_output_delay -clock clk -max $port_max [all_outputs]
+set_output_delay -clock clk -min $port_min [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+# rst_n asserts asynchronously and is released through the reset
+# synchronizers, so the port itself is not timed. The synchronized resets
+# inside the block stay timed for recovery and removal.
 set_false_path -from [get_ports rst_n]
