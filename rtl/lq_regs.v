@@ -83,6 +83,7 @@ module lq_regs #(
   `include "lq_defs.vh"
   `include "lq_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lq_reg_addr.vh"
 
   // verilog_format: off
   localparam integer COUNT_W       = 32;
@@ -92,7 +93,6 @@ module lq_regs #(
   localparam integer TRIM_REGS     = LQ_SUBADC / 4;
   localparam integer TRIMS_W       = LQ_SUBADC * LQ_TRIM_W;
   localparam integer BYTE_W        = 8;
-  localparam integer REG_STRIDE    = 4;
   localparam integer LANES_FIELD_W = 8;
   localparam integer VERSION_W     = 8;
 
@@ -228,14 +228,6 @@ module lq_regs #(
   wire [ LQ_THR_N-1:0] hit_shadow_thr;
   wire [ LQ_THR_N-1:0] hit_active_thr;
   wire [ LQ_THR_N-1:0] hit_thresh_init;
-
-  function [LQ_ADDR_W-1:0] reg_addr;
-    input [LQ_ADDR_W-1:0] base;
-    input [LQ_ADDR_W-1:0] position;
-    begin
-      reg_addr = base + REG_STRIDE[LQ_ADDR_W-1:0] * position;
-    end
-  endfunction
 
   genvar index;
   generate

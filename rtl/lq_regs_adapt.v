@@ -50,10 +50,10 @@ module lq_regs_adapt #(
   `include "lq_defs.vh"
   `include "lq_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lq_reg_addr.vh"
 
   // verilog_format: off
   localparam integer COUNT_W        = 32;
-  localparam integer REG_STRIDE     = 4;
   localparam integer SHIFTS_W       = 4 * LQ_STEP_W;
   localparam integer GAINS_W        = 4 * LQ_GAIN_W;
   localparam integer GATE_COUNT_W   = 16;
@@ -145,14 +145,6 @@ module lq_regs_adapt #(
 
   wire [LQ_LEVELS-1:0] hit_level_init;
   wire [LQ_LEVELS-1:0] hit_level;
-
-  function [LQ_ADDR_W-1:0] reg_addr;
-    input [LQ_ADDR_W-1:0] base;
-    input [LQ_ADDR_W-1:0] position;
-    begin
-      reg_addr = base + REG_STRIDE[LQ_ADDR_W-1:0] * position;
-    end
-  endfunction
 
   genvar index;
   generate

@@ -41,10 +41,10 @@ module lq_regs_mon #(
   `include "lq_defs.vh"
   `include "lq_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lq_reg_addr.vh"
 
   // verilog_format: off
   localparam integer COUNT_W     = 32;
-  localparam integer REG_STRIDE  = 4;
   localparam integer ERRPOW_HI_W = LQ_ERRPOW_W - LQ_DATA_W;
   localparam integer BIN_W       = $clog2(LQ_HIST_BINS);
   localparam integer WORD_SHIFT  = 2;
@@ -131,11 +131,10 @@ module lq_regs_mon #(
   generate
     for (index = 0; index < LQ_LEVELS; index = index + 1) begin : g_level_hit
       localparam integer LO_OFFSET = index * LQ_ERRPOW_STRIDE;
-      localparam integer HI_OFFSET = LO_OFFSET + REG_STRIDE;
-      localparam integer COUNT_OFFSET = index * REG_STRIDE;
+      localparam integer HI_OFFSET = LO_OFFSET + LQ_REG_STRIDE;
       localparam [LQ_ADDR_W-1:0] LO_ADDR = LQ_REG_ERRPOW0_LO + LO_OFFSET[LQ_ADDR_W-1:0];
       localparam [LQ_ADDR_W-1:0] HI_ADDR = LQ_REG_ERRPOW0_LO + HI_OFFSET[LQ_ADDR_W-1:0];
-      localparam [LQ_ADDR_W-1:0] COUNT_ADDR = LQ_REG_ERRCNT0 + COUNT_OFFSET[LQ_ADDR_W-1:0];
+      localparam [LQ_ADDR_W-1:0] COUNT_ADDR = reg_addr(LQ_REG_ERRCNT0, index);
       assign hit_errpow_lo[index] = (bus_addr == LO_ADDR);
       assign hit_errpow_hi[index] = (bus_addr == HI_ADDR);
       assign hit_errcnt[index]    = (bus_addr == COUNT_ADDR);
