@@ -53,6 +53,22 @@ module lq_eq_dfe #(
   output wire pready;
   output wire pslverr;
 
+  // ---------------------------------------------------------------------------
+  // Lane count check
+  // ---------------------------------------------------------------------------
+  // LANES must be ten times a power of two and at least 20 (20, 40, 80, 160
+  // and so on). Any other value instantiates a module that does not exist, so
+  // that lint and synthesis stop at elaboration with its name.
+  localparam integer LANE_GROUPS = LANES / LQ_ADAPT_LANES;
+  localparam LANES_LEGAL = (LANES >= 2 * LQ_ADAPT_LANES) && (LANES % LQ_ADAPT_LANES == 0) &&
+      ((LANE_GROUPS & (LANE_GROUPS - 1)) == 0);
+
+  generate
+    if (!LANES_LEGAL) begin : g_lanes_check
+      lq_error_illegal_lanes u_lanes_check ();
+    end
+  endgenerate
+
   lq_core #(
       .LANES            (LANES),
       .DFE              (1),
