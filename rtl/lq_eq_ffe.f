@@ -17,6 +17,7 @@ rtl/lq_ingress_los.v
 rtl/lq_out.v
 rtl/lq_slicer.v
 rtl/lq_reset_sync.v
+rtl/lq_popcount.v
 rtl/lq_regs.v
 rtl/lq_regs_adapt.v
 rtl/lq_regs_mon.v

@@ -31,17 +31,6 @@ module lq_monitor_prbs (
   localparam integer RUN_W    = $clog2(LQ_PRBS_LOCK_RUN + 1);
   localparam integer BURST    = LANES / 2;
 
-  // Popcount tree: groups of 16 checks in the port cycle, sums of four
-  // groups in P1, the word total in P2
-  localparam integer GROUP    = 16;
-  localparam integer GROUP_W  = $clog2(GROUP + 1);
-  localparam integer GROUPS   = (BITS + GROUP - 1) / GROUP;
-  localparam integer QUAD     = 4;
-  localparam integer QUAD_W   = GROUP_W + $clog2(QUAD);
-  localparam integer QUADS    = (GROUPS + QUAD - 1) / QUAD;
-  localparam integer LEAVES   = 1 << $clog2(QUADS);
-  localparam integer TOTAL_W  = (ERR_W > QUAD_W) ? ERR_W : QUAD_W;
-
   localparam [LQ_PRBS_ERR_W-1:0] COUNT_MAX = {LQ_PRBS_ERR_W{1'b1}};
   // verilog_format: on
 
@@ -95,139 +84,28 @@ module lq_monitor_prbs (
   end
 
   // ==========================================================================
-  // U: group counts
+  // Word total E, P1 to P3
   // ==========================================================================
-  wire [GROUPS*GROUP_W-1:0] prbs_group;
+  // EN travels as the tag of its word, taken in the port cycle, so a word that
+  // left the port while EN was 0 never counts toward the lock.
+  wire             prbs_valid_p3;
+  wire [ERR_W-1:0] prbs_errors_p3;
+  wire             prbs_en_p3;
 
-  genvar group;
-  genvar node;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      wire [GROUP_W-1:0] sum[1:2*GROUP-1];
-
-      for (node = 0; node < GROUP; node = node + 1) begin : g_leaf
-        if (group * GROUP + node < BITS) begin : g_check
-          assign sum[GROUP+node] = {{(GROUP_W - 1) {1'b0}}, prbs_check[group*GROUP+node]};
-        end else begin : g_pad
-          assign sum[GROUP+node] = {GROUP_W{1'b0}};
-        end
-      end
-
-      for (node = 1; node < GROUP; node = node + 1) begin : g_node
-        assign sum[node] = sum[2*node] + sum[2*node+1];
-      end
-
-      assign prbs_group[group*GROUP_W+:GROUP_W] = sum[1];
-    end
-  endgenerate
-
-  // EN is taken with the word in its port cycle, so a word that left the
-  // port while EN was 0 never counts toward the lock.
-  reg                      prbs_valid_p1;
-  reg                      prbs_en_p1;
-  reg [GROUPS*GROUP_W-1:0] prbs_group_p1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prbs_valid_p1 <= 1'b0;
-      prbs_en_p1    <= 1'b0;
-    end else begin
-      prbs_valid_p1 <= out_valid;
-      prbs_en_p1    <= cfg_prbs_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (out_valid) begin
-      prbs_group_p1 <= prbs_group;
-    end
-  end
-
-  // ==========================================================================
-  // P1: sums of four groups
-  // ==========================================================================
-  wire [QUADS*QUAD_W-1:0] prbs_quad;
-
-  genvar quad;
-  generate
-    for (quad = 0; quad < QUADS; quad = quad + 1) begin : g_quad
-      wire [QUAD_W-1:0] part[0:QUAD-1];
-
-      for (node = 0; node < QUAD; node = node + 1) begin : g_part
-        if (quad * QUAD + node < GROUPS) begin : g_used
-          assign part[node] = {
-            {(QUAD_W - GROUP_W) {1'b0}}, prbs_group_p1[(quad*QUAD+node)*GROUP_W+:GROUP_W]
-          };
-        end else begin : g_pad
-          assign part[node] = {QUAD_W{1'b0}};
-        end
-      end
-
-      assign prbs_quad[quad*QUAD_W+:QUAD_W] = (part[0] + part[1]) + (part[2] + part[3]);
-    end
-  endgenerate
-
-  reg                    prbs_valid_p2;
-  reg                    prbs_en_p2;
-  reg [QUADS*QUAD_W-1:0] prbs_quad_p2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prbs_valid_p2 <= 1'b0;
-      prbs_en_p2    <= 1'b0;
-    end else begin
-      prbs_valid_p2 <= prbs_valid_p1;
-      prbs_en_p2    <= prbs_en_p1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (prbs_valid_p1) begin
-      prbs_quad_p2 <= prbs_quad;
-    end
-  end
-
-  // ==========================================================================
-  // P2: word total E
-  // ==========================================================================
-  wire [TOTAL_W-1:0] total[1:2*LEAVES-1];
-
-  genvar leaf;
-  generate
-    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_total_leaf
-      if (leaf < QUADS) begin : g_used
-        assign total[LEAVES+leaf] = {
-          {(TOTAL_W - QUAD_W) {1'b0}}, prbs_quad_p2[leaf*QUAD_W+:QUAD_W]
-        };
-      end else begin : g_pad
-        assign total[LEAVES+leaf] = {TOTAL_W{1'b0}};
-      end
-    end
-
-    for (leaf = 1; leaf < LEAVES; leaf = leaf + 1) begin : g_total_node
-      assign total[leaf] = total[2*leaf] + total[2*leaf+1];
-    end
-  endgenerate
-
-  reg             prbs_valid_p3;
-  reg             prbs_en_p3;
-  reg [ERR_W-1:0] prbs_errors_p3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prbs_valid_p3 <= 1'b0;
-      prbs_en_p3    <= 1'b0;
-    end else begin
-      prbs_valid_p3 <= prbs_valid_p2;
-      prbs_en_p3    <= prbs_en_p2;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (prbs_valid_p2) begin
-      prbs_errors_p3 <= total[1][ERR_W-1:0];
-    end
-  end
+  lq_popcount #(
+      .WIDTH (BITS),
+      .TAG_W (1),
+      .STAGES(3)
+  ) u_count (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cnt_valid_in (out_valid),
+      .cnt_flags_in (prbs_check),
+      .cnt_tag_in   (cfg_prbs_en),
+      .cnt_valid_out(prbs_valid_p3),
+      .cnt_total_out(prbs_errors_p3),
+      .cnt_tag_out  (prbs_en_p3)
+  );
 
   // ==========================================================================
   // P3: lock
