@@ -88,7 +88,7 @@ module lq_ingress_los #(
   wire [TOTAL_W-1:0] los_total_i4;
   wire               los_last_i4;
 
-  lq_ingress_count #(
+  lq_popcount #(
       .WIDTH(LANES),
       .TAG_W(1)
   ) u_count (
