@@ -12,7 +12,6 @@ rtl/lq_ffe_csa_tree.v
 rtl/lq_ffe_group.v
 rtl/lq_ingress.v
 rtl/lq_ingress_cal.v
-rtl/lq_ingress_count.v
 rtl/lq_ingress_los.v
 rtl/lq_out.v
 rtl/lq_slicer.v
