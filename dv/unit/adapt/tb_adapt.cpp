@@ -185,6 +185,10 @@ class Bench {
   int latched_pos_ = kMainPosReset;
   uint32_t shadow_gated_ = 0;
 
+  // ADAPT_CTRL.SEED and CAL_AMPL.AMPL as the calibration side drives them
+  bool adapt_seed_ = true;
+  int cal_ampl_ = 0;
+
   // Coefficient unit as the commit partner
   bool pending_ = false;
   bool applied_ = false;
@@ -218,6 +222,10 @@ class Bench {
   uint64_t cover_cold_write_ = 0;
   uint64_t cover_timing_ = 0;
   uint64_t cover_resets_ = 0;
+  uint64_t cover_seeds_ = 0;
+  uint64_t cover_seed_saturated_ = 0;
+  uint64_t cover_seed_write_ = 0;
+  uint64_t cover_seed_refused_ = 0;
   bool last_release_ = false;
 };
 
@@ -291,6 +299,8 @@ void Bench::evolve_controls(bool after_reset) {
   if (chance(p)) cfg_.gate_en = !cfg_.gate_en;
   if (chance(0.01) || after_reset) cfg_.main_pos = uniform(1, 4);
   if (chance(0.005)) cfg_.thresh_init[uniform(0, 2)] = uniform(-512, 511);
+  if (chance(p)) adapt_seed_ = !adapt_seed_;
+  if (chance(0.002)) cal_ampl_ = chance(0.3) ? uniform(160, 511) : uniform(0, 160);
   if (chance(p)) {
     shadow_gated_ = static_cast<uint32_t>(uniform(0, 0x7FFF));
     shadow_gated_ &= ~(1u << latched_pos_);
@@ -369,10 +379,14 @@ void Bench::drive(uint64_t cycle, LqAdapt::In& in, int* yhat_slots) {
   top.reg_shadow_idx = in.shadow_index;
   top.reg_wdata = in.shadow_data;
 
-  // Calibration side of the seed, without a strobe
-  top.cfg_adapt_seed = 1;
-  top.ing_cal_ampl = static_cast<uint32_t>(uniform(0, 511));
-  top.ing_cal_seed = 0;
+  // Seed strobe of the first idle cycle after a calibration run, which can
+  // fall neither in the reset nor in the cold start cycle
+  const bool strobe = !in_reset_ && !cold_cycle_ && chance(ctl_.run_a ? 0.002 : 0.01);
+  top.cfg_adapt_seed = adapt_seed_;
+  top.ing_cal_ampl = static_cast<uint32_t>(cal_ampl_);
+  top.ing_cal_seed = strobe;
+  in.seed = strobe && adapt_seed_ && !ctl_.run_a;
+  in.seed_ampl = cal_ampl_;
 
   // Word at I2; data is random when no word is there
   top.ing_valid_i2 = at_i2 != nullptr;
@@ -535,6 +549,10 @@ void Bench::run(uint64_t cycles) {
     drive(cycle, in, yhat_slots);
     if (cold_cycle && in.shadow_write) ++cover_cold_write_;
     if (in.shadow_write) ++cover_software_;
+    if (in.seed) ++cover_seeds_;
+    if (in.seed && 3 * in.seed_ampl > 511) ++cover_seed_saturated_;
+    if (in.seed && in.shadow_write && in.shadow_index > kTaps) ++cover_seed_write_;
+    if (top.ing_cal_seed && !in.seed) ++cover_seed_refused_;
 
     // Low phase, then the commit answer of the coefficient unit
     top.clk = 0;
@@ -632,6 +650,10 @@ int Bench::report() {
       {"software writes in the cold start cycle", cover_cold_write_},
       {"timing tokens", cover_timing_},
       {"resets under traffic", cover_resets_},
+      {"seeds", cover_seeds_},
+      {"seeds with saturated values", cover_seed_saturated_},
+      {"seeds with a threshold write", cover_seed_write_},
+      {"seed strobes without a seed", cover_seed_refused_},
   };
   for (const auto& cover : covers) {
     const bool ok = cover.count > 0;
