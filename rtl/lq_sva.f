@@ -12,4 +12,5 @@ rtl/sva/lq_monitor_sva.sv
 rtl/sva/lq_adapt_sva.sv
 rtl/sva/lq_timing_sva.sv
 rtl/sva/lq_seq_sva.sv
+rtl/sva/lq_cover_sva.sv
 rtl/sva/lq_bind.sv
