@@ -302,3 +302,133 @@ bind lq_seq lq_seq_sva #(
     .seq_frozen      (seq_frozen),
     .seq_done_event  (seq_done_event)
 );
+
+// Cover points
+bind lq_regs lq_regs_cover u_regs_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .paddr         (paddr),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .pwdata        (pwdata),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .dp_rst_active (dp_rst_active),
+    .ing_cal_busy  (ing_cal_busy),
+    .coef_pending  (coef_pending),
+    .ing_los_set   (ing_los_set),
+    .ing_los_clear (ing_los_clear),
+    .ing_sat_event (ing_sat_event),
+    .ing_cal_done  (ing_cal_done),
+    .tim_rail_event(tim_rail_event),
+    .seq_done_event(seq_done_event),
+    .prbs_err_event(prbs_err_event)
+);
+
+bind lq_ingress lq_ingress_cover #(
+    .LANES(LANES)
+) u_ingress_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .adc_valid    (adc_valid),
+    .adc_data     (adc_data),
+    .ing_valid_i1 (ing_valid_i1),
+    .ing_phase_i1 (ing_phase_i1),
+    .ing_trim     (ing_trim),
+    .reg_sat_clear(reg_sat_clear),
+    .ing_sat_event(ing_sat_event),
+    .ing_los_set  (ing_los_set),
+    .ing_los_clear(ing_los_clear)
+);
+
+bind lq_coef lq_coef_cover u_coef_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_gate_thresh  (cfg_gate_thresh),
+    .cfg_gate_en      (cfg_gate_en),
+    .reg_commit       (reg_commit),
+    .adp_gate_en      (adp_gate_en),
+    .ing_los          (ing_los),
+    .ing_valid_i1     (ing_valid_i1),
+    .coef_shadow_coefs(coef_shadow_coefs),
+    .coef_shadow_gated(coef_shadow_gated),
+    .coef_tag         (coef_tag),
+    .coef_pending     (coef_pending),
+    .coef_main_pos    (coef_main_pos),
+    .coef_adp_accept  (coef_adp_accept)
+);
+
+bind lq_ffe lq_ffe_cover #(
+    .LANES(LANES)
+) u_ffe_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ing_valid_i2(ing_valid_i2),
+    .ffe_ext     (ffe_ext),
+    .ffe_valid_f1(ffe_valid_f1),
+    .ffe_z_f1    (ffe_z_f1)
+);
+
+bind lq_dfe lq_dfe_cover u_dfe_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .dfe_valid_d4(dfe_valid_d4),
+    .dfe_carry_d4(dfe_carry_d4)
+);
+
+bind lq_adapt lq_adapt_cover u_adapt_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ing_valid_i2   (ing_valid_i2),
+    .adp_apply_e2   (adp_apply_e2),
+    .coef_adp_accept(coef_adp_accept),
+    .coef_main_pos  (coef_main_pos),
+    .adp_tap_acc    (adp_tap_acc)
+);
+
+bind lq_timing lq_timing_cover u_timing_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .phase_code(phase_code)
+);
+
+bind lq_seq lq_seq_cover u_seq_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ing_los   (ing_los),
+    .seq_step  (seq_step),
+    .seq_frozen(seq_frozen)
+);
+
+bind lq_monitor_prbs lq_prbs_cover #(
+    .LANES(LANES)
+) u_prbs_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .out_valid (out_valid),
+    .prbs_lock (prbs_lock),
+    .prbs_check(prbs_check)
+);
+
+// The request before the loss-of-signal mask is read inside the commit unit
+bind lq_core lq_core_cover #(
+    .DFE(DFE)
+) u_core_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .core_rst_n       (core_rst_n),
+    .core_dp_rst_n    (core_dp_rst_n),
+    .reg_ctrl_dp_reset(reg_ctrl_dp_reset),
+    .psel             (psel),
+    .penable          (penable),
+    .pready           (pready),
+    .adc_valid        (adc_valid),
+    .ing_los_set      (ing_los_set),
+    .adp_request      (u_adapt.u_commit.adp_commit_e4),
+    .adp_gate_clear   (adp_gate_clear),
+    .adp_gate_en      (adp_gate_en),
+    .coef_adp_accept  (coef_adp_accept),
+    .coef_shadow_gated(coef_shadow_gated),
+    .seq_step         (seq_step)
+);
