@@ -16,6 +16,7 @@ module lq_adapt_formal #(
     ctl_en_ffe,
     ctl_en_h1,
     ctl_en_level,
+    cfg_adapt_seed,
     cfg_step_acq,
     cfg_step_trk,
     cfg_commit_intvl,
@@ -32,6 +33,8 @@ module lq_adapt_formal #(
     reg_commit,
     reg_gate_clear,
     ing_valid_i1,
+    ing_cal_seed,
+    ing_cal_ampl,
     ffe_ext,
     dec_valid_e,
     dec_level_e,
@@ -69,6 +72,7 @@ module lq_adapt_formal #(
   input ctl_en_ffe;
   input ctl_en_h1;
   input ctl_en_level;
+  input cfg_adapt_seed;
   input [STEP_CFG_W-1:0] cfg_step_acq;
   input [STEP_CFG_W-1:0] cfg_step_trk;
   input [LQ_INTVL_W-1:0] cfg_commit_intvl;
@@ -85,6 +89,8 @@ module lq_adapt_formal #(
   input reg_commit;
   input reg_gate_clear;
   input ing_valid_i1;
+  input ing_cal_seed;
+  input [LQ_CAL_AMPL_W-1:0] ing_cal_ampl;
   input [EXT_W-1:0] ffe_ext;
   input dec_valid_e;
   input [DEC_W-1:0] dec_level_e;
@@ -146,6 +152,7 @@ module lq_adapt_formal #(
       .ctl_en_h1        (ctl_en_h1),
       .ctl_en_level     (ctl_en_level),
       .ctl_run_a        (run_a),
+      .cfg_adapt_seed   (cfg_adapt_seed),
       .cfg_step_acq     (cfg_step_acq),
       .cfg_step_trk     (cfg_step_trk),
       .cfg_commit_intvl (cfg_commit_intvl),
@@ -162,6 +169,8 @@ module lq_adapt_formal #(
       .reg_shadow_idx   (reg_shadow_idx),
       .reg_wdata        (reg_wdata),
       .ing_valid_i2     (ing_valid_i2),
+      .ing_cal_seed     (ing_cal_seed),
+      .ing_cal_ampl     (ing_cal_ampl),
       .ffe_ext          (ffe_ext),
       .dec_valid_e      (dec_valid_e),
       .dec_level_e      (dec_level_e),
