@@ -25,11 +25,32 @@ module lq_slicer (
   /* verilator lint_on UNUSEDPARAM */
 
   // verilog_format: off
-  localparam integer STRIDE  = LANES / LQ_ADAPT_LANES;
-  localparam integer SEL_W   = (STRIDE > 1) ? $clog2(STRIDE) : 1;
+  localparam integer STEP    = LANES / LQ_ADAPT_LANES;
+  localparam integer SEL_W   = (STEP > 1) ? $clog2(STEP) : 1;
   localparam integer LANE_W  = $clog2(LANES);
+  localparam integer SEL_N   = 1 << SEL_W;
+  localparam integer MON_N   = 1 << LANE_W;
   localparam integer PICKS   = LQ_ADAPT_LANES + 1;
   // verilog_format: on
+
+  // Lane that a pick slot reads (adaptation slots, then the monitor) for a code.
+  // The sum stays below twice LANES for every legal size, so one wrap is enough.
+  function integer pick_lane;
+    input integer slot;
+    input integer code;
+    integer lane;
+    begin
+      if (slot < LQ_ADAPT_LANES) begin
+        lane = code + slot * STEP;
+      end else begin
+        lane = code;
+      end
+      if (lane >= LANES) begin
+        lane = lane - LANES;
+      end
+      pick_lane = lane;
+    end
+  endfunction
 
   // ==========================================================================
   // Ports
@@ -55,13 +76,13 @@ module lq_slicer (
   // ==========================================================================
   wire [LANES*LQ_SYM_W-1:0] slc_level;
 
-  genvar lane;
+  genvar n;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+    for (n = 0; n < LANES; n = n + 1) begin : g_lane
       wire signed [  LQ_Z_W-1:0] z;
       wire        [LQ_THR_N-1:0] above;
 
-      assign z = ffe_z_f1[lane*LQ_Z_W+:LQ_Z_W];
+      assign z = ffe_z_f1[n*LQ_Z_W+:LQ_Z_W];
 
       genvar thr;
       for (thr = 0; thr < LQ_THR_N; thr = thr + 1) begin : g_thr
@@ -71,7 +92,7 @@ module lq_slicer (
         assign above[thr] = (z >= threshold);
       end
 
-      assign slc_level[lane*LQ_SYM_W+:LQ_SYM_W] =
+      assign slc_level[n*LQ_SYM_W+:LQ_SYM_W] =
           {1'b0, above[0]} + {1'b0, above[1]} + {1'b0, above[2]};
     end
   endgenerate
@@ -80,22 +101,24 @@ module lq_slicer (
   // Adaptation and monitor lanes
   // ==========================================================================
   reg     [PICKS*LQ_Z_W-1:0] slc_pick;
-  integer                    pick;
-  integer                    offset;
-  integer                    index;
+  integer                    slot_f1;
+  integer                    code_f1;
 
   always @(*) begin
     slc_pick = {PICKS * LQ_Z_W{1'b0}};
-    for (pick = 0; pick < LQ_ADAPT_LANES; pick = pick + 1) begin
-      for (offset = 0; offset < STRIDE; offset = offset + 1) begin
-        if (adp_sel_f1 == offset[SEL_W-1:0]) begin
-          slc_pick[pick*LQ_Z_W+:LQ_Z_W] = ffe_z_f1[(offset+pick*STRIDE)*LQ_Z_W+:LQ_Z_W];
+    for (slot_f1 = 0; slot_f1 < PICKS; slot_f1 = slot_f1 + 1) begin
+      if (slot_f1 < LQ_ADAPT_LANES) begin
+        for (code_f1 = 0; code_f1 < SEL_N; code_f1 = code_f1 + 1) begin
+          if (adp_sel_f1 == code_f1[SEL_W-1:0]) begin
+            slc_pick[slot_f1*LQ_Z_W+:LQ_Z_W] = ffe_z_f1[pick_lane(slot_f1, code_f1)*LQ_Z_W+:LQ_Z_W];
+          end
         end
-      end
-    end
-    for (index = 0; index < LANES; index = index + 1) begin
-      if (mon_lane_f1 == index[LANE_W-1:0]) begin
-        slc_pick[LQ_ADAPT_LANES*LQ_Z_W+:LQ_Z_W] = ffe_z_f1[index*LQ_Z_W+:LQ_Z_W];
+      end else begin
+        for (code_f1 = 0; code_f1 < MON_N; code_f1 = code_f1 + 1) begin
+          if (mon_lane_f1 == code_f1[LANE_W-1:0]) begin
+            slc_pick[slot_f1*LQ_Z_W+:LQ_Z_W] = ffe_z_f1[pick_lane(slot_f1, code_f1)*LQ_Z_W+:LQ_Z_W];
+          end
+        end
       end
     end
   end
