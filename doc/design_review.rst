@@ -8,9 +8,11 @@
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported only faults
 they could show. Findings R1 to R11 come from that review. A second review of
-the plan, made in the same way, gave cases S1 to S4. The following table gives each failing case, its
-severity, the fix and the test or run that covers it. Section numbers refer
-to the Lorca-EQ Architecture unless a document of this datasheet is named.
+the plan, made in the same way, gave cases S1 to S4. The following table gives
+each failing case, its severity, the fix and the test or run that covers it.
+Each fix names the section of this datasheet that now holds it. The tests
+named are those of `Verification <verification.rst>`__, section 6 Tests,
+unless another section is given.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +29,7 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
        correction. Once h1 adapts, the detector sees only the pre-cursor and
        drives the phase code to a rail.
      - The detector works on trimmed ADC samples and final decisions
-       (section 8).
+       (`Interface <interface.rst>`__, section 8.1 Detector).
      - ``timing_track_long``: a tracking run of 2^22 symbols in both
        variants with the FFE and h1 adapting, the phase code held within its
        bound. ``timing_lock_*`` on each channel.
@@ -37,7 +39,7 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
        post-cursor taps adapt to cancel what a detector on equalized data
        measures.
      - As R1, so the lock point depends on the channel only. The main tap
-       stays pinned.
+       stays pinned (`Interface <interface.rst>`__, section 7.3 Updates).
      - ``timing_track_long``, as R1.
    * - R3
      - high
@@ -45,22 +47,27 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
        register toggles against the 60 % target.
      - The final adder was moved into the decision stage. This fix is
        superseded by S4.
-     - Toggle measurement, ``make toggles`` (`Results <results.rst>`__).
+     - Toggle measurement, ``make toggles`` (`Results <results.rst>`__,
+       section 5 Register toggles).
    * - R4
      - medium
      - h1 was switched at D1 but read at D4, so with commits a few words apart
        a word's error used the next set's h1. A 1-bit tag aliased with three
        sets in flight.
      - Set fields travel with the word, one copy per stage. The tag has 2
-       bits, and every reading stage asserts that field tag equals word tag.
-     - ``commit_consecutive``, with the tag assertions bound.
+       bits, and every reading stage asserts that field tag equals word tag
+       (`Design <design.rst>`__, section 5 Coefficient sets and commit).
+     - ``commit_consecutive``, with the tag assertions bound
+       (`Verification <verification.rst>`__, section 4 Assertions).
    * - R5
      - high
      - A soft datapath reset in tracking left the sequencer in tracking, so
        every tap fell below the gate threshold at the first commit and stayed
        gated.
      - The soft reset also resets the sequencer and reruns bring-up. Gating
-       needs a completed acquisition step since the last cold start.
+       needs a completed acquisition step since the last cold start
+       (`Interface <interface.rst>`__, sections 10.3 Start and reset and 7.5
+       Tap gating in tracking).
      - ``seq_soft_reset_track``: soft reset in tracking, bring-up from cold
        and gating held until a new acquisition commit.
    * - R6
@@ -68,59 +75,72 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
      - Loss of signal during offset calibration restarted bring-up at timing
        acquisition, so the trims were never calibrated.
      - Restart at the earliest step not completed since the last cold start,
-       never later than timing acquisition.
+       never later than timing acquisition (`Interface <interface.rst>`__,
+       section 10.2 Loss of signal).
      - ``seq_los_each_step``: loss of signal in every step and the restart
        step checked.
    * - R7
      - medium
      - An APB access between the release of ``rst_n`` and the synchronized
        release completed with ``pready`` high and was lost.
-     - ``pready`` is 0 while the synchronized reset is asserted.
-     - ``hard_reset_traffic``, ``soft_reset_traffic``, with the APB
-       assertions bound.
+     - ``pready`` is 0 while the synchronized reset is asserted
+       (`Interface <interface.rst>`__, section 3.3 Ready during reset).
+     - ``hard_reset_traffic``, ``soft_reset_traffic``, with the APB assertions
+       bound (`Verification <verification.rst>`__, section 4 Assertions).
    * - R8
      - high
      - The adaptation capture ring of 6 to 8 slots of 1,050 bits exceeds the
        flow's memory limit of 4,096 bits.
      - The ring is built from registers written one slot per update, never
-       inferred as a memory, and counted in the area budget.
-     - Synthesis cell report, ``make synth`` (no memory inferred), and the
-       ring assertions of the adaptation checker.
+       inferred as a memory, and counted in the area budget
+       (`Design <design.rst>`__, section 7 Implementation).
+     - Synthesis cell report of ``make synth``, in which no memory is
+       inferred, and the ring assertions of the adaptation checker
+       (`Verification <verification.rst>`__, section 4 Assertions).
    * - R9
      - medium
      - At 20 lanes the block is still about 65,000 to 85,000 cells, because
        the ring and adaptation do not scale with the lane count.
-     - 20 lanes is the reduced size for place and route, run whole.
-     - No run yet: place and route is not run.
+     - 20 lanes is the reduced size for place and route, run whole
+       (`Design <design.rst>`__, section 7 Implementation).
+     - Not run yet (`Known issues <known_issues.rst>`__, section 1 Checks not
+       run).
    * - R10
      - medium
      - The error-rate clause leaves about 0.42 dB of implementation loss, and
        6 fractional coefficient bits cost up to 0.26 dB.
-     - 7 fractional bits (unity 128).
+     - 7 fractional bits, unity 128 (`Design <design.rst>`__, section 2 Number
+       formats).
      - Fixed-coefficient channel runs, ``make channels``
-       (`Channel model <channel.rst>`__), and the convergence runs,
-       ``make converge`` (`Results <results.rst>`__).
+       (`Channel model <channel.rst>`__, section 5 Fixed-coefficient runs),
+       and the convergence runs, ``make converge`` (`Results <results.rst>`__,
+       section 3 Convergence).
    * - R11
      - medium
      - The latency was counted one cycle short, because the last P symbols of
        a word wait for the next word, and longer around a valid gap.
      - The latency counts that cycle, and the tail around gaps is specified
-       (`Interface <interface.rst>`__, section 2.2).
+       (`Interface <interface.rst>`__, section 2.2 Symbol alignment and the
+       P-symbol tail, and `Design <design.rst>`__, section 3 Pipeline and
+       latency).
      - ``latency``, ``valid_gaps_tail``.
    * - S1
      - high
      - A tap gated in tracking never adapts again, so a slowly drifting
        channel degrades the link without loss of signal.
-     - Built: in tracking, gated taps are released for ``GATE_LENGTH``
-       updates every ``GATE_PERIOD`` commits and evaluated again.
+     - Built: in tracking, gated taps are released for ``GATE_LENGTH`` updates
+       every ``GATE_PERIOD`` commits and evaluated again
+       (`Interface <interface.rst>`__, section 7.5 Tap gating in tracking).
      - ``adapt_gate_release``: a channel changed in tracking, and a gated
        tap returns.
    * - S2
      - medium
      - The next adaptation commit overwrote coefficients written by software,
        because the accumulators still held the cold start.
-     - Built: every software write to a shadow field also loads the
-       matching accumulator, with the value in its top bits and zeros below.
+     - Built: every software write to a shadow field also loads the matching
+       accumulator, with the value in its top bits and zeros below
+       (`Interface <interface.rst>`__, section 7.6 Cold start and software
+       writes).
      - ``adapt_software_resume``.
    * - S3
      - high
@@ -129,7 +149,8 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
      - Built: loss of signal blocks only adaptation's commits. A software
        commit applies to the first valid word on the port in its access cycle
        or later, with the shadow set of acceptance, because shadow writes and
-       commits are refused while it is pending.
+       commits are refused while it is pending (`Interface <interface.rst>`__,
+       section 6.2 Software commit).
      - ``commit_los_rising``, ``commit_during_los``,
        ``commit_pending_refusal``.
    * - S4
@@ -139,19 +160,24 @@ to the Lorca-EQ Architecture unless a document of this datasheet is named.
      - Built: the operand registers were removed. Gated operands are forced to
        0 by AND gates ahead of the trees, and the tree is one stage ending in
        the 10-bit z register, so the FFE keeps about 10 register bits a lane
-       and the 98-bit history.
-     - FFE unit testbench, gating scenario (gated operands stay at 0), and
-       the toggle measurement, ``make toggles``.
+       and the 98-bit history (`Design <design.rst>`__, sections 4.2 Polyphase
+       FFE and 6 Power).
+     - Gating scenario of the FFE unit testbench, in which gated operands must
+       stay at 0 (`Verification <verification.rst>`__, section 5 Unit
+       testbenches and proof), and the toggle measurement, ``make toggles``
+       (`Results <results.rst>`__, section 5 Register toggles).
 
 2. Review of adaptation, timing recovery, monitor and sequencer
 ===============================================================
 
-The interface specification of the adaptation, timing recovery, monitor
-and sequencer units was given, with the requirements and the architecture,
-to a reviewer who had no part in it. The reviewer worked cases through it
-cycle by cycle and recomputed the loop and convergence budgets with small
-numerical models. The following table gives the faults found and their
-fixes, all now in the `Interface <interface.rst>`__.
+The interface specification of the adaptation, timing recovery, monitor and
+sequencer units was given, with the requirements and the architecture, to a
+reviewer who had no part in it. The reviewer worked cases through it cycle by
+cycle and recomputed the loop and convergence budgets with small numerical
+models. The following table gives the faults found and their fixes, each with
+the section of `Interface <interface.rst>`__ that now holds it. As in the
+first table, the tests named are those of `Verification <verification.rst>`__,
+section 6 Tests, unless another section is given.
 
 .. list-table::
    :header-rows: 1
@@ -168,14 +194,14 @@ fixes, all now in the `Interface <interface.rst>`__.
        KI = 12 the increment was only ever -1 or 0, so in tracking the
        integral fell without bound and walked the code to rail 0.
      - The integral holds the unshifted sum of ted, and KI shifts it on use
-       (section 8.2).
+       (section 8.2 Loop).
      - ``timing_track_long``, ``timing_lock_*``.
    * - T2
      - high
      - The reset gains gave a damping of 0.03 to 0.09, so acquisition rang
        for longer than the TIMING step.
-     - Reset gains KP 2 and KI 12 in acquisition, KP 3 and KI 14 in
-       tracking, and the stable range stated.
+     - Reset gains KP 2 and KI 12 in acquisition, KP 3 and KI 14 in tracking,
+       and the stable range stated (section 8.2 Loop).
      - ``timing_lock_*`` at the reset gains, ``timing_phy_delay`` (PHY delay
        0 to 8).
    * - T3
@@ -184,46 +210,53 @@ fixes, all now in the `Interface <interface.rst>`__.
        traffic lies anywhere between the inner levels, so the trims
        random-walked by about 2.7 LSB.
      - The engine estimates the mean over blocks of 2^CAL_SHIFT samples per
-       sub-ADC (section 6.5). Reset CAL_SHIFT 12, CAL_WORDS 2048.
+       sub-ADC (section 6.5 Offset calibration and trims), with new reset
+       values of ``CAL_SHIFT`` and ``CAL_WORDS`` (section 5.1 Map).
      - ``calibration``, ``calibration_zero_samples``.
    * - T4
      - high
      - After reset the sequencer started calibration while frozen by loss of
        signal and a second one on restart, so TRACK came after 2^21 symbols.
-     - No calibration starts and no step ends while ``los`` is 1. Shorter
-       reset calibration.
+     - No calibration starts and no step ends while ``los`` is 1 (section 10.2
+       Loss of signal). Shorter reset calibration (section 5.1 Map).
      - ``seq_auto_start``, ``seq_los_each_step``, ``make converge``.
    * - T5
      - medium
      - h1 adapted about 15 times slower than the FFE taps at equal steps,
        because its regressor is a symbol amplitude, not a sample.
-     - Reset h1 steps 7 in acquisition and 5 in tracking.
+     - Reset h1 steps 7 in acquisition and 5 in tracking (section 5.2 Fields,
+       ``STEP_ACQ`` and ``STEP_TRK``).
      - ``make converge``.
    * - T6
      - medium
      - With a signal more than about 5.5 dB below the default level scale,
        levels and thresholds lock in a two-level fixed point.
-     - None in the design. The supported range is stated in `Known issues
-       <known_issues.rst>`__, and software sets ``LEVEL_INITs`` and
-       ``THRESH_INITj`` for other swings.
+     - None in the design. The supported range is stated in
+       `Known issues <known_issues.rst>`__, section 3 Limitations, and
+       software sets ``LEVEL_INITs`` and ``THRESH_INITj`` for other swings.
      - Not tested.
    * - T7
      - medium
      - Counters compared for equality never fired after a register was
        lowered below their running count.
-     - Every counter is compared as "or above".
-     - Unit testbench of adaptation, random register changes.
+     - Every counter is compared as "or above" (sections 6.4 Loss of signal,
+       7.4 Commits, 7.5 Tap gating in tracking and 9.1 Error power and
+       histogram).
+     - Unit testbench of adaptation with random register changes
+       (`Verification <verification.rst>`__, section 5 Unit testbenches and
+       proof), and ``los_window_change``.
    * - T8
      - medium
      - A step limit of 0 wound up the integral, which then slewed the code to
        a rail when the limit was raised.
      - The integral holds whenever ted points beyond a limit met in the
-       update, at a rail or at the step limit.
+       update, at a rail or at the step limit (section 8.2 Loop).
      - ``timing_rail``.
    * - T9
      - low
      - Error-power words read across a window end are torn.
-     - A read sequence bracketed by ``MON_COUNT`` is specified.
+     - A read sequence bracketed by ``MON_COUNT`` is specified (section 9.1
+       Error power and histogram).
      - ``monitor_errpow_hist``.
 
 The reviewer also listed nine places where two careful engineers would
