@@ -42,7 +42,14 @@ module lq_adapt_sva #(
     adp_tim_valid_e1,
     adp_tim_track_e1,
     adp_tim_x_e1,
-    adp_tim_dec_e1
+    adp_tim_dec_e1,
+    ctl_run_a,
+    ffe_ext,
+    adp_window_e1,
+    adp_mode_e2,
+    coef_pending,
+    ing_los,
+    ing_valid_i1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -109,6 +116,14 @@ module lq_adapt_sva #(
   input logic adp_tim_track_e1;
   input logic [TIM_X_W-1:0] adp_tim_x_e1;
   input logic [TIM_DEC_W-1:0] adp_tim_dec_e1;
+
+  input logic ctl_run_a;
+  input logic [(LANES+LQ_HIST)*LQ_ADC_W-1:0] ffe_ext;
+  input logic [LQ_ADAPT_LANES*LQ_TAPS*LQ_ADC_W-1:0] adp_window_e1;
+  input logic adp_mode_e2;
+  input logic coef_pending;
+  input logic ing_los;
+  input logic ing_valid_i1;
 
   // ==========================================================================
   // Ring slots
@@ -337,5 +352,150 @@ module lq_adapt_sva #(
       {adp_tim_track_e1, adp_tim_x_e1, adp_tim_dec_e1}
   ))
   else $error("timing token unknown");
+
+  // ==========================================================================
+  // Token accounting and commit chain
+  // ==========================================================================
+  // Every update word is followed here with its tokens, the window of its
+  // first selected lane and its mode. A token must be applied at t + D + 2
+  // unless a halt dropped it, and the applied count must balance the
+  // created, dropped and in-flight tokens.
+  localparam int WINDOW_W = LQ_TAPS * LQ_ADC_W;
+
+  logic                token_pick;
+  logic                token_new_a;
+  logic                token_new_t;
+  logic                token_apply;
+  logic                token_timing;
+  logic                token_read;
+  logic [   SEL_W-1:0] token_rotation;
+  logic [     DELAY:1] token_a;
+  logic [     DELAY:1] token_t;
+  logic [     DELAY:1] token_mode;
+  logic [WINDOW_W-1:0] token_window    [1:DELAY];
+  logic [ COUNT_W-1:0] token_created;
+  logic [ COUNT_W-1:0] token_dropped;
+  logic [ COUNT_W-1:0] token_in_flight;
+
+  assign token_pick   = ing_valid_i2 && (!ctl_track || word_index == '0);
+  assign token_new_a  = token_pick && !ctl_halt_a;
+  assign token_new_t  = token_pick && !ctl_halt_t;
+  assign token_apply  = token_a[DELAY] && !ctl_halt_a;
+  assign token_timing = token_t[DELAY-1] && !ctl_halt_t;
+  assign token_read   = token_a[DELAY-1] || token_t[DELAY-1];
+
+  always_comb begin
+    token_in_flight = '0;
+    for (int age = 1; age <= DELAY; age++) begin
+      token_in_flight = token_in_flight + COUNT_W'(token_a[age]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_rotation <= '0;
+      token_a        <= '0;
+      token_t        <= '0;
+      token_created  <= '0;
+      token_dropped  <= '0;
+    end else begin
+      if (token_new_a || token_new_t) begin
+        token_rotation <= (token_rotation == SEL_W'(STRIDE - 1)) ? '0 : token_rotation + 1'b1;
+      end
+      token_a       <= {token_a[DELAY-1:1] & {(DELAY - 1) {!ctl_halt_a}}, token_new_a};
+      token_t       <= {token_t[DELAY-1:1] & {(DELAY - 1) {!ctl_halt_t}}, token_new_t};
+      token_created <= token_created + COUNT_W'(token_new_a);
+      if (ctl_halt_a) begin
+        token_dropped <= token_dropped + token_in_flight;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    token_mode      <= {token_mode[DELAY-1:1], ctl_track};
+    token_window[1] <= ffe_ext[token_rotation*LQ_ADC_W+:WINDOW_W];
+    for (int age = 2; age <= DELAY; age++) begin
+      token_window[age] <= token_window[age-1];
+    end
+  end
+
+  a_token_applied_once :
+  assert property (@(posedge clk) disable iff (!rst_n) adp_apply_e2 == token_apply)
+  else $error("token applied %0d where the halts leave %0d", adp_apply_e2, token_apply);
+
+  a_token_balance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adp_update_count == token_created - token_dropped - token_in_flight)
+  else
+    $error(
+        "%0d applied tokens, %0d created, %0d dropped, %0d in flight",
+        adp_update_count,
+        token_created,
+        token_dropped,
+        token_in_flight
+    );
+
+  a_token_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) adp_tim_valid_e1 == token_timing)
+  else $error("timing token %0d where the halts leave %0d", adp_tim_valid_e1, token_timing);
+
+  a_token_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_read |-> adp_window_e1[WINDOW_W-1:0] == token_window[DELAY-1])
+  else $error("token read a window other than its own word's");
+
+  a_token_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (token_apply |-> adp_mode_e2 == token_mode[DELAY]) and
+      (token_timing |-> adp_tim_track_e1 == token_mode[DELAY-1]))
+  else $error("token applied with a mode other than its own");
+
+  // Shadow write and request follow the token that ends the interval, and
+  // a request is dropped only by loss of signal or an unapplied pending
+  // commit.
+  logic [LQ_INTVL_W-1:0] commit_interval;
+  logic [  LQ_INTVL_W:0] commit_interval_next;
+  logic                  commit_reach;
+  logic                  commit_write_due;
+  logic                  commit_request_due;
+
+  assign commit_interval_next = {1'b0, commit_interval} + 1'b1;
+  assign commit_reach = (cfg_commit_intvl != '0) &&
+      (commit_interval_next >= {1'b0, cfg_commit_intvl});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_interval    <= '0;
+      commit_write_due   <= 1'b0;
+      commit_request_due <= 1'b0;
+    end else begin
+      if (!ctl_run_a || cfg_commit_intvl == '0) begin
+        commit_interval <= '0;
+      end else if (token_apply) begin
+        commit_interval <= commit_reach ? '0 : commit_interval_next[LQ_INTVL_W-1:0];
+      end
+      commit_write_due   <= token_apply && commit_reach;
+      commit_request_due <= commit_write_due;
+    end
+  end
+
+  a_write_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adp_shadow_wr == (commit_write_due && !ctl_halt_a))
+  else $error("shadow write %0d against the commit interval", adp_shadow_wr);
+
+  a_request_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) adp_shadow_wr |=> adp_commit || ctl_halt_a)
+  else $error("commit request lost after the shadow write");
+
+  a_request_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adp_commit == (commit_request_due && !ctl_halt_a))
+  else $error("commit request %0d against the commit interval", adp_commit);
+
+  a_request_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adp_commit |-> coef_adp_accept == (!ing_los && (!coef_pending || ing_valid_i1)))
+  else $error("commit request accepted %0d against the pending commit", coef_adp_accept);
 
 endmodule

@@ -20,7 +20,14 @@ module lq_apb_sva #(
     input logic                 reg_commit,
     input logic                 reg_gate_clear,
     input logic                 reg_prbs_clear,
-    input logic                 reg_seq_start
+    input logic                 reg_seq_start,
+    input logic                 pin_rst_n,
+    input logic [         11:0] paddr,
+    input logic [         31:0] pwdata,
+    input logic                 dp_rst_active,
+    input logic                 reg_ctrl_dp_reset,
+    input logic                 bus_write,
+    input logic                 blk_adapt_error
 );
 
   logic access;
@@ -61,5 +68,78 @@ module lq_apb_sva #(
   a_strobe_error :
   assert property (@(posedge clk) pslverr |-> !any_strobe)
   else $error("strobe with pslverr");
+
+  // ---------------------------------------------------------------------------
+  // Reset timing and refusals
+  // ---------------------------------------------------------------------------
+  // Registers reset by the pin follow the two synchronizers independently
+  // of the design: the block leaves rst_n at the second edge after the pin
+  // rises, and the datapath leaves a soft reset three cycles after the
+  // CTRL write of 0.
+  localparam logic [11:0] ADDR_CTRL = 12'h008;
+  localparam logic [11:0] ADDR_CMD = 12'h00C;
+  localparam logic [11:0] ADDR_TRIM0 = 12'h040;
+  localparam logic [11:0] ADDR_TRIM3 = 12'h04C;
+  localparam logic [11:0] ADDR_SHADOW_C0 = 12'h100;
+  localparam logic [11:0] ADDR_SHADOW_T2 = 12'h14C;
+  localparam logic [11:0] ADDR_PHASE_CODE = 12'h28C;
+  localparam logic [11:0] ADDR_TIMING_STATUS = 12'h290;
+
+  bit         pin_armed = 1'b0;
+  logic [1:0] pin_edges;
+  logic       ctrl_1;
+  logic       ctrl_2;
+  logic       dp_owned;
+
+  always_ff @(posedge clk or negedge pin_rst_n) begin
+    if (!pin_rst_n) begin
+      pin_edges <= '0;
+      ctrl_1    <= 1'b0;
+      ctrl_2    <= 1'b0;
+      pin_armed <= 1'b1;
+    end else begin
+      if (pin_edges != 2'd2) begin
+        pin_edges <= pin_edges + 1'b1;
+      end
+      ctrl_1 <= reg_ctrl_dp_reset;
+      ctrl_2 <= ctrl_1;
+    end
+  end
+
+  assign dp_owned = (paddr >= ADDR_TRIM0 && paddr <= ADDR_TRIM3 && paddr[1:0] == 2'b00) ||
+      (paddr >= ADDR_SHADOW_C0 && paddr <= ADDR_SHADOW_T2 && paddr[1:0] == 2'b00) ||
+      paddr == ADDR_PHASE_CODE || paddr == ADDR_TIMING_STATUS ||
+      (paddr == ADDR_CMD && pwdata[5:0] != '0);
+
+  a_ready_after_release :
+  assert property (@(posedge clk) disable iff (!pin_armed)
+      pready == (pin_rst_n && pin_edges == 2'd2))
+  else $error("pready %0d, %0d edges after the reset pin released", pready, pin_edges);
+
+  a_access_one_cycle :
+  assert property (@(posedge clk) disable iff (!pin_armed) access && rst_n |-> pready)
+  else $error("access phase outside reset not answered in its cycle");
+
+  a_nothing_in_reset :
+  assert property (@(posedge clk) disable iff (!pin_armed)
+      !rst_n |-> !pready && !pslverr && !any_strobe && !bus_write)
+  else $error("transfer accepted while the register file is in reset");
+
+  a_soft_reset_timing :
+  assert property (@(posedge clk) disable iff (!pin_armed)
+      rst_n |-> dp_rst_active == (reg_ctrl_dp_reset || ctrl_1 || ctrl_2))
+  else $error("datapath reset %0d against the CTRL.DP_RESET history", dp_rst_active);
+
+  a_soft_reset_refusal :
+  assert property (@(posedge clk) disable iff (!pin_armed)
+      access && pready && pwrite && dp_rst_active && dp_owned |->
+      pslverr && blk_adapt_error == (paddr == ADDR_PHASE_CODE || paddr == ADDR_TIMING_STATUS) &&
+      !any_strobe)
+  else $error("datapath-owned write to 0x%03h accepted in the soft reset", paddr);
+
+  a_ctrl_accepted :
+  assert property (@(posedge clk) disable iff (!pin_armed)
+      access && pready && pwrite && paddr == ADDR_CTRL |-> !pslverr)
+  else $error("CTRL write refused");
 
 endmodule

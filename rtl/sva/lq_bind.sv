@@ -6,22 +6,29 @@
 bind lq_regs lq_apb_sva #(
     .TRIM_REGS(TRIM_REGS)
 ) u_apb_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .prdata        (prdata),
-    .pready        (pready),
-    .pslverr       (pslverr),
-    .reg_trim_wr   (reg_trim_wr),
-    .reg_sat_clear (reg_sat_clear),
-    .reg_cal_start (reg_cal_start),
-    .reg_shadow_wr (reg_shadow_wr),
-    .reg_commit    (reg_commit),
-    .reg_gate_clear(reg_gate_clear),
-    .reg_prbs_clear(reg_prbs_clear),
-    .reg_seq_start (reg_seq_start)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .prdata           (prdata),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .reg_trim_wr      (reg_trim_wr),
+    .reg_sat_clear    (reg_sat_clear),
+    .reg_cal_start    (reg_cal_start),
+    .reg_shadow_wr    (reg_shadow_wr),
+    .reg_commit       (reg_commit),
+    .reg_gate_clear   (reg_gate_clear),
+    .reg_prbs_clear   (reg_prbs_clear),
+    .reg_seq_start    (reg_seq_start),
+    .pin_rst_n        (lq_core.rst_n),
+    .paddr            (paddr),
+    .pwdata           (pwdata),
+    .dp_rst_active    (dp_rst_active),
+    .reg_ctrl_dp_reset(reg_ctrl_dp_reset),
+    .bus_write        (bus_write),
+    .blk_adapt_error  (blk_adapt_error)
 );
 
 bind lq_core lq_stream_sva #(
@@ -259,7 +266,14 @@ bind lq_adapt lq_adapt_sva #(
     .adp_tim_valid_e1(adp_tim_valid_e1),
     .adp_tim_track_e1(adp_tim_track_e1),
     .adp_tim_x_e1    (adp_tim_x_e1),
-    .adp_tim_dec_e1  (adp_tim_dec_e1)
+    .adp_tim_dec_e1  (adp_tim_dec_e1),
+    .ctl_run_a       (ctl_run_a),
+    .ffe_ext         (ffe_ext),
+    .adp_window_e1   (adp_window_e1),
+    .adp_mode_e2     (adp_mode_e2),
+    .coef_pending    (lq_core.coef_pending),
+    .ing_los         (lq_core.ing_los),
+    .ing_valid_i1    (lq_core.ing_valid_i1)
 );
 
 // Timing recovery
@@ -300,7 +314,12 @@ bind lq_seq lq_seq_sva #(
     .seq_step        (seq_step),
     .seq_done        (seq_done),
     .seq_frozen      (seq_frozen),
-    .seq_done_event  (seq_done_event)
+    .seq_done_event  (seq_done_event),
+    .ing_valid_i1    (ing_valid_i1),
+    .cfg_len_offset  (cfg_len_offset),
+    .cfg_len_timing  (cfg_len_timing),
+    .cfg_len_ffe     (cfg_len_ffe),
+    .cfg_len_dfe     (cfg_len_dfe)
 );
 
 // Cover points

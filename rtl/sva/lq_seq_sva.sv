@@ -5,24 +5,29 @@
 module lq_seq_sva #(
     parameter integer DFE = 1
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       cfg_seq_en,
-    input logic       cfg_adapt_freeze,
-    input logic       cfg_timing_hold,
-    input logic       seq_start,
-    input logic       ing_los,
-    input logic       ing_cal_busy,
-    input logic       seq_cal_start,
-    input logic       ctl_run_a,
-    input logic       ctl_run_t,
-    input logic       ctl_en_h1,
-    input logic       ctl_halt_a,
-    input logic       ctl_halt_t,
-    input logic [2:0] seq_step,
-    input logic [3:0] seq_done,
-    input logic       seq_frozen,
-    input logic       seq_done_event
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cfg_seq_en,
+    input logic        cfg_adapt_freeze,
+    input logic        cfg_timing_hold,
+    input logic        seq_start,
+    input logic        ing_los,
+    input logic        ing_cal_busy,
+    input logic        seq_cal_start,
+    input logic        ctl_run_a,
+    input logic        ctl_run_t,
+    input logic        ctl_en_h1,
+    input logic        ctl_halt_a,
+    input logic        ctl_halt_t,
+    input logic [ 2:0] seq_step,
+    input logic [ 3:0] seq_done,
+    input logic        seq_frozen,
+    input logic        seq_done_event,
+    input logic        ing_valid_i1,
+    input logic [23:0] cfg_len_offset,
+    input logic [23:0] cfg_len_timing,
+    input logic [23:0] cfg_len_ffe,
+    input logic [23:0] cfg_len_dfe
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -172,5 +177,71 @@ module lq_seq_sva #(
   a_no_h1_without_dfe :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) DFE != 0 || !ctl_en_h1)
   else $error("h1 enabled in the FFE-only variant");
+
+  // ---------------------------------------------------------------------------
+  // Step ends and freeze
+  // ---------------------------------------------------------------------------
+  // Words are counted here from the entry of each step, so a step must end
+  // in the cycle its count and calibration complete and in no other. The
+  // bring-up bound follows from this rule.
+  logic        entered;
+  logic        counting;
+  logic [24:0] words_base;
+  logic [24:0] words_now;
+  logic [24:0] words_held;
+  logic        cal_base;
+  logic        cal_held;
+  logic [23:0] step_length;
+  logic        step_due;
+  logic        step_due_last;
+
+  assign entered    = (seq_step != step_last) || start_last || (frozen_last && !los_last);
+  assign counting   = seq_step inside {LQ_SEQ_OFFSET, LQ_SEQ_TIMING, LQ_SEQ_FFE, LQ_SEQ_DFE};
+  assign words_base = entered ? '0 : words_held;
+  assign words_now  = words_base + 25'(ing_valid_i1);
+  assign cal_base   = !entered && cal_held;
+
+  always_comb begin
+    case (seq_step)
+      LQ_SEQ_OFFSET: step_length = cfg_len_offset;
+      LQ_SEQ_TIMING: step_length = cfg_len_timing;
+      LQ_SEQ_FFE:    step_length = cfg_len_ffe;
+      default:       step_length = cfg_len_dfe;
+    endcase
+  end
+
+  assign step_due = cfg_seq_en && !seq_start && !ing_los && !seq_frozen && counting &&
+      (words_now >= {1'b0, step_length}) &&
+      (seq_step != LQ_SEQ_OFFSET || (cal_base && !ing_cal_busy));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_held    <= '0;
+      cal_held      <= 1'b0;
+      step_due_last <= 1'b0;
+    end else begin
+      words_held    <= ing_los ? words_base : words_now;
+      cal_held      <= cal_base || seq_cal_start;
+      step_due_last <= step_due;
+    end
+  end
+
+  a_step_ends_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) step_due |=> seq_step == successor(
+      step_last
+  ) || !cfg_seq_en)
+  else $error("step %0d did not end with its count and calibration complete", step_last);
+
+  a_step_ends_only_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_step != step_last &&
+      seq_step == successor(
+      step_last
+  ) && !start_last && !frozen_last |-> step_due_last)
+  else $error("step %0d ended before its count or calibration", step_last);
+
+  a_frozen_by_los :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) ing_los && cfg_seq_en &&
+      !seq_start && seq_step != LQ_SEQ_IDLE |=> seq_frozen || !cfg_seq_en)
+  else $error("loss of signal in step %0d did not freeze the sequencer", step_last);
 
 endmodule
