@@ -44,7 +44,7 @@ lint-slang:
 # ----------------------------------------------------------------------------
 test: ffe_unit dfe_unit adapt_unit channel_check tb_test test-alt
 
-formal: formal_dfe formal_coef
+formal: formal_dfe formal_coef formal_adapt formal_seq formal_apb
 
 channels: channel_runs
 
@@ -70,6 +70,9 @@ include dv/tb/tb.mk
 include dv/coverage/coverage.mk
 include dv/formal/dfe/formal.mk
 include dv/formal/coef/formal.mk
+include dv/formal/adapt/formal.mk
+include dv/formal/seq/formal.mk
+include dv/formal/apb/formal.mk
 include dv/channel/channel.mk
 include dv/perf/perf.mk
 include dv/mutants/mutants.mk
