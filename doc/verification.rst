@@ -129,8 +129,11 @@ Checker                 Bound to            Checks
                                             and halt controls
 ======================  ==================  ========================================
 
-5. Unit testbenches and proof
-=============================
+5. Unit testbenches and proofs
+==============================
+
+5.1 Unit testbenches
+--------------------
 
 The FFE, the DFE and adaptation have unit testbenches of their own, because
 they are the hardest units. The adaptation testbench (``dv/unit/adapt``)
@@ -143,7 +146,18 @@ with extreme coefficients, so that both the sum and z saturate, random gate
 patterns and a check that gated operands do not toggle. The DFE testbench adds
 a decision flip in the last lane that changes the carry on every word.
 
-The proof (``dv/formal/dfe``) shows with SymbiYosys at 8 lanes that the
+5.2 Proofs
+----------
+
+The proofs run with SymbiYosys under ``make formal``. Each harness drives the
+units at their ports from free inputs, constrained only by the rules of the
+specification, and compares them with a reference written in plain Verilog
+in the harness. Every proof task is unbounded, by k-induction or by PDR, and
+each has a cover task that reaches its main cases. No design logic is cut
+by hand. Logic that no property reads, such as the adaptation datapath, is
+removed by synthesis before the proof.
+
+The DFE proof (``dv/formal/dfe``) shows at 8 lanes that the
 decisions and the corrected samples of ``lq_dfe`` equal the serial decision
 recursion carried across words. The inputs are free: z values, adjusted
 thresholds and h1 change on every word, with arbitrary valid gaps and reset.
@@ -151,7 +165,7 @@ It is an unbounded proof by k-induction of depth 6, run at 8 and at 20 lanes,
 and a cover task of 16 cycles shows a carry of 3, a carry across a valid gap
 and a carry after a reset under traffic.
 
-A second proof (``dv/formal/coef``) shows for ``lq_coef`` with free inputs
+The coefficient proof (``dv/formal/coef``) shows for ``lq_coef`` with free inputs
 that every accepted commit is counted once, that an applied set equals the
 shadow set evaluated at its acceptance by an independent gate evaluation,
 that the active set changes only on a load and then to the announced next
@@ -159,8 +173,119 @@ set, that the tag is the commit count modulo 4, and that every adjusted
 threshold belongs to its own set. It is an unbounded proof by k-induction of
 depth 4 with lemmas on the pending set, and a cover task of 12 cycles shows
 an adaptation commit accepted in the cycle a pending one is applied and one
-dropped while a commit is pending. The same rules are concurrent assertions
-in ``lq_coef_sva``, which run in both simulators.
+dropped while a commit is pending.
+
+The adaptation proof (``dv/formal/adapt``) joins ``lq_adapt`` and ``lq_coef``
+at 20 lanes in both variants. The run, freeze, hold, loss-of-signal and
+cadence controls, the valid words and the software writes and commits are
+free within the register rules. The harness selects update words by the
+rules of section 7.1 of the interface, follows every token through the
+halts and counts the tokens created, applied and dropped. Each update word
+carries a serial number in the oldest sample of its first selected lane, so
+the window read for a token must show the number of its own word. The
+tokens task proves the following:
+
+- every adaptation token is applied once, in cycle t + D + 2, unless a halt
+  in one of the cycles t + 2 to t + D + 2 dropped it,
+- ``UPDATE_COUNT`` equals the tokens created less those dropped and those in
+  flight,
+- every timing token reaches timing recovery under the same rule,
+- every token reads the window of its own word and keeps its own mode.
+
+The commits task adds that the shadow write follows the token that
+completes ``COMMIT_INTVL``, that the request follows the write unless
+adaptation is halted, and that ``lq_coef`` accepts the request unless
+``los`` is 1 or a pending commit is not applied in that cycle. Both tasks
+are proofs by k-induction, of depth 10 in ``lq_eq_ffe`` and 12 in
+``lq_eq_dfe``, with lemmas on the word index, the rotation, the ring slot
+and the interval counter. The cover task of 24 cycles reaches a token
+applied after a dropped one, a request accepted as the pending commit is
+applied, a request dropped behind a pending commit and a shadow write
+stopped by a halt.
+
+The commits task fails on the current RTL. When ``COMMIT_INTVL`` is written
+0 while the interval counter is not 0, the counter keeps its value until the
+next applied token instead of being held at 0. A later non-zero interval
+then ends early (one token instead of two in the trace of the proof).
+
+The sequencer proof (``dv/formal/seq``) drives ``lq_seq`` with free controls
+and a calibration model in which a run started in cycle c is busy from
+c + 1 for one to three cycles (C = 3), and software starts are refused while
+it is busy. The restart task proves that ``SEQ_STATE.FROZEN`` reads 1 from
+the cycle after ``los`` while a step runs, that the first cycle with ``los``
+at 0 enters OFFSET when the OFFSET ``DONE`` bit is 0 and TIMING otherwise,
+and that a step neither ends nor starts calibration in a cycle with ``los``
+at 1. It is a proof by k-induction of depth 8 in both variants.
+
+The bound task holds ``SEQ_CTRL.EN`` at 1 and gives a valid word in every
+cycle without loss of signal. Step lengths of 0 to 3 words are held during
+the run, and software may start calibration only in IDLE. The task proves
+by PDR that TRACK is entered at most B cycles after OFFSET, where B is the
+larger of ``SEQ_LEN_OFFSET`` and 2C + 2 plus, for each later step, its
+length or 1 if the length is 0. The term 2C + 2 covers a software run still
+busy at the start and the run of the step itself. A cover shows a run that
+has not reached TRACK after B - 1 cycles, so the bound is exact.
+
+The APB proof (``dv/formal/apb``) builds the two reset synchronizers as in
+the core and joins them with ``lq_regs``, ``lq_regs_adapt`` and
+``lq_regs_mon`` at 20 lanes in both variants. An APB3 master holds every
+access phase until ``pready``, and read data and datapath state are free.
+The task proves the following:
+
+- ``pready`` is 1 from the second rising edge after ``rst_n`` rises until
+  ``rst_n`` falls, and 0 otherwise, so every access phase outside reset is
+  the access cycle of its transfer,
+- no strobe, bus write or ``pslverr`` occurs while the register file is in
+  reset,
+- ``STATUS.DP_RESET`` follows the ``CTRL.DP_RESET`` timing of section 4 of
+  the interface,
+- a write to ``TRIM*``, ``SHADOW_*``, ``PHASE_CODE`` or ``TIMING_STATUS``, or
+  a ``CMD`` write with a command bit, is refused with ``pslverr`` and gives
+  no strobe while the datapath is in reset,
+- a ``CTRL`` write is never refused.
+
+It is a proof by k-induction of depth 6, and its cover task of 12 cycles
+reaches an access that waited through the reset, a ``PHASE_CODE`` write
+refused in the soft reset and the write of 0 that ends it.
+
+Every proved property is also a concurrent assertion in a bound checker,
+so it is checked in the top-level tests on both simulators. The following
+table gives where each property runs.
+
+==================================  ==================  ===============================  =========  ================
+Property                            SymbiYosys          Assertion                        Verilator  Second simulator
+==================================  ==================  ===============================  =========  ================
+DFE equals the serial recursion     ``dfe``             ``lq_dfe_sva``                   yes        yes
+Commit count, applied set, tag      ``coef``            ``lq_coef_sva``                  yes        yes
+Token applied once or dropped       ``adapt`` tokens    ``a_token_applied_once``,        yes        yes
+                                                        ``a_token_balance``
+Timing token under the same rule    ``adapt`` tokens    ``a_token_timing``               yes        yes
+Token reads its own window, mode    ``adapt`` tokens    ``a_token_window``,              yes        yes
+                                                        ``a_token_mode``
+Shadow write and request when due   ``adapt`` commits   ``a_write_when_due``,            yes        yes
+                                                        ``a_request_when_due``,
+                                                        ``a_request_after_write``
+Request accepted unless dropped     ``adapt`` commits   ``a_request_accepted``           yes        yes
+Freeze and restart step             ``seq`` restart     ``a_frozen_by_los``,             yes        yes
+                                                        ``a_restart_step``,
+                                                        ``a_los_holds_step``
+TRACK within the bound              ``seq`` bound       ``a_step_ends_when_due``,        yes        yes
+                                                        ``a_step_ends_only_when_due``
+``pready`` against ``rst_n``        ``apb``             ``a_ready_after_release``,       yes        yes
+                                                        ``a_access_one_cycle``
+Nothing accepted in reset           ``apb``             ``a_nothing_in_reset``           yes        yes
+Soft reset timing                   ``apb``             ``a_soft_reset_timing``          yes        yes
+Datapath-owned writes refused       ``apb``             ``a_soft_reset_refusal``,        yes        yes
+                                                        ``a_ctrl_accepted``
+==================================  ==================  ===============================  =========  ================
+
+The bound is checked in simulation step by step, because the tests do not
+hold the conditions of the bound task. A step must end in the cycle in which
+its word count, counted by the checker from the entry of the step, and its
+calibration are complete, and in no other cycle. On a copy of the design, a
+planted fault in each of ``lq_adapt``, ``lq_seq`` and ``lq_regs`` fired
+``a_token_applied_once``, ``a_step_ends_when_due`` and
+``a_soft_reset_refusal`` on both simulators.
 
 6. Tests
 ========
@@ -351,7 +476,7 @@ soft reset in TRACK                                         seq_soft_reset_track
 ``make test`` runs the unit testbenches, the channel model self-check and
 every top-level test on every configuration it applies to. It also runs the
 top-level tests at 20 lanes on the team's second simulator, as described in
-``tools/README.rst``. ``make formal`` runs both proofs. ``make
+``tools/README.rst``. ``make formal`` runs the five proofs. ``make
 mutants`` applies each one-line RTL fault of the table in ``dv/mutants`` to a
 copy of the design and runs the test named for it, which must fail.
 
