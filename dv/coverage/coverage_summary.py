@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
 # ============================================================================
-# coverage_summary.py : line and branch coverage of the RTL from lcov data
+# coverage_summary.py : code coverage and cover points against their limits
 # ============================================================================
-"""Reads the lcov file written by verilator_coverage, keeps the RTL files
-(rtl/*.v, not the bound checkers), drops the lines listed in the exclusion
-table, and prints line and branch coverage against the limit. Exits 1 below
-the limit, or when the data is missing or unreadable."""
+"""Line and branch coverage of the RTL files from the lcov data of each
+variant and of both merged, and the cover points from the coverage data of
+every test. Exits 1 below the limit, when a cover point is missed, or when
+the data, the exclusion table or a source file cannot be read."""
 
 import argparse
 import re
@@ -14,67 +14,218 @@ from collections import defaultdict
 from pathlib import Path
 
 
-def read_exclusions(path):
-    excluded = set()
-    for number, text in enumerate(Path(path).read_text().splitlines(), start=1):
-        if not text.strip() or text.startswith("#"):
+# ----------------------------------------------------------------------------
+# Exclusions
+# ----------------------------------------------------------------------------
+def function_lines(text, name):
+    lines = text.splitlines()
+    header = re.compile(r"^\s*function\b.*\b" + re.escape(name) + r"\s*;")
+    for start, line in enumerate(lines):
+        if header.search(line):
+            for end in range(start, len(lines)):
+                if re.match(r"^\s*endfunction\b", lines[end]):
+                    return set(range(start + 1, end + 2))
+    return set()
+
+
+def text_lines(text, wanted):
+    return {number for number, line in enumerate(text.splitlines(), start=1)
+            if line.strip() == wanted}
+
+
+# Each row names a file, a scope and a reason. The scope is a constant
+# function ("function NAME") or one source line given by its text
+# ("line TEXT"), so a row follows its line when the file changes.
+def read_exclusions(path, root):
+    excluded = {}
+    for number, row in enumerate(Path(path).read_text().splitlines(), start=1):
+        if not row.strip() or row.startswith("#"):
             continue
-        fields = text.split("\t")
+        fields = row.split("\t")
         if len(fields) != 3 or not fields[2].strip():
-            raise ValueError(f"{path}:{number}: want file, line and reason")
-        excluded.add((fields[0], int(fields[1])))
+            raise ValueError(f"{path}:{number}: want file, scope and reason")
+        source, scope, _ = fields
+        text = (root / source).read_text()
+        kind, _, argument = scope.partition(" ")
+        if kind == "function":
+            found = function_lines(text, argument.strip())
+        elif kind == "line":
+            found = text_lines(text, argument.strip())
+            if len(found) > 1:
+                raise ValueError(f"{path}:{number}: line text found {len(found)} times in {source}")
+        else:
+            raise ValueError(f"{path}:{number}: unknown scope '{scope}'")
+        if not found:
+            raise ValueError(f"{path}:{number}: '{scope}' not found in {source}")
+        for line in found:
+            excluded[(source, line)] = number
     return excluded
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("info")
-    parser.add_argument("--exclude", required=True)
-    parser.add_argument("--limit", type=float, default=90.0)
-    parser.add_argument("--report", help="write the missed lines and branches here")
-    args = parser.parse_args()
-
-    excluded = read_exclusions(args.exclude)
+# ----------------------------------------------------------------------------
+# Lines and branches
+# ----------------------------------------------------------------------------
+def read_info(path):
     lines = defaultdict(int)
     branches = defaultdict(int)
     source = None
-    for text in Path(args.info).read_text().splitlines():
+    for text in Path(path).read_text().splitlines():
         if text.startswith("SF:"):
-            path = text[3:]
-            match = re.search(r"(rtl/[^/]+\.v)$", path)
+            match = re.search(r"(rtl/[^/]+\.v)$", text[3:])
             source = match.group(1) if match else None
         elif source and text.startswith("DA:"):
             number, hits = text[3:].split(",")[:2]
-            if (source, int(number)) not in excluded:
-                lines[(source, int(number))] += int(hits)
+            lines[(source, int(number))] += int(hits)
         elif source and text.startswith("BRDA:"):
             number, block, branch, hits = text[5:].split(",")
-            if (source, int(number)) not in excluded:
-                count = 0 if hits == "-" else int(hits)
-                branches[(source, int(number), block, branch)] += count
+            count = 0 if hits == "-" else int(hits)
+            branches[(source, int(number), block, branch)] += count
+    return lines, branches
 
+
+def code_summary(label, lines, branches, excluded, limit, report, problems):
     if not lines:
-        print("FAIL coverage: no RTL lines in " + args.info)
+        print(f"FAIL coverage {label}: no RTL lines")
         return 1
+
+    # An excluded line that runs is not unreachable, so its row is wrong
+    for key, hits in lines.items():
+        if key in excluded and hits > 0:
+            problems.add(f"exclusion row {excluded[key]} covers {key[0]}:{key[1]}, "
+                         f"which ran {hits} times")
+    lines = {key: hits for key, hits in lines.items() if key not in excluded}
+    branches = {key: hits for key, hits in branches.items() if key[:2] not in excluded}
 
     status = 0
     for name, points in (("line", lines), ("branch", branches)):
         hit = sum(1 for hits in points.values() if hits > 0)
         total = len(points)
         percent = 100.0 * hit / total if total else 0.0
-        verdict = "PASS" if total and percent >= args.limit else "FAIL"
+        verdict = "PASS" if total and percent >= limit else "FAIL"
         status |= verdict == "FAIL"
-        print(f"{verdict} coverage {name} {percent:.1f} % ({hit} of {total}, "
-              f"limit {args.limit:.0f} %)")
+        print(f"{verdict} coverage {label} {name} {percent:.1f} % ({hit} of {total}, "
+              f"limit {limit:.0f} %)")
 
-    if args.report:
-        with open(args.report, "w") as report:
-            for key, hits in sorted(lines.items()):
-                if hits == 0:
-                    report.write(f"line {key[0]}:{key[1]}\n")
-            for key, hits in sorted(branches.items()):
-                if hits == 0:
-                    report.write(f"branch {key[0]}:{key[1]} {key[3]}\n")
+    report.append(f"# {label}: missed lines and branches")
+    for key, hits in sorted(lines.items()):
+        if hits == 0:
+            report.append(f"line {key[0]}:{key[1]}")
+    for key, hits in sorted(branches.items()):
+        if hits == 0:
+            report.append(f"branch {key[0]}:{key[1]} {key[3]}")
+    return status
+
+
+# ----------------------------------------------------------------------------
+# Cover points
+# ----------------------------------------------------------------------------
+def read_points(path):
+    """User points of one data file as (checker.name, count)."""
+    points = []
+    for text in Path(path).read_text(errors="replace").splitlines():
+        match = re.match(r"^C '(.*)' (\d+)$", text)
+        if not match:
+            continue
+        keys = {}
+        for field in match.group(1).split("\x01"):
+            key, _, value = field.partition("\x02")
+            keys[key] = value
+        if keys.get("t") != "user":
+            continue
+        # A parameterized checker's page carries a suffix such as __L14
+        checker = keys.get("page", "").rpartition("/")[2].partition("__")[0]
+        points.append((f"{checker}.{keys.get('o', '?')}", int(match.group(2))))
+    return points
+
+
+def cover_summary(data, configs, report):
+    hits = {}
+    tests = {}
+    for config in configs:
+        hits[config] = defaultdict(int)
+        tests[config] = defaultdict(set)
+        for path in sorted((data / config / "data").glob("*/*.dat")):
+            for name, count in read_points(path):
+                hits[config][name] += count
+                if count:
+                    tests[config][name].add(path.parent.name)
+
+    status = 0
+    names = sorted({name for config in configs for name in hits[config]})
+    for config in configs:
+        points = hits[config]
+        missed = sorted(name for name, count in points.items() if count == 0)
+        verdict = "PASS" if points and not missed else "FAIL"
+        status |= verdict == "FAIL"
+        print(f"{verdict} cover points {config} {len(points) - len(missed)} of {len(points)}"
+              + (": missed " + ", ".join(missed) if missed else ""))
+
+    # A point counts as hit when every variant that has it hits it
+    merged = sum(1 for name in names
+                 if all(hits[config][name] for config in configs if name in hits[config]))
+    verdict = "PASS" if names and merged == len(names) else "FAIL"
+    status |= verdict == "FAIL"
+    print(f"{verdict} cover points merged {merged} of {len(names)}")
+
+    report.append("# cover points: hits and tests per variant")
+    for name in names:
+        for config in configs:
+            if name in hits[config]:
+                report.append(f"{name} {config} {hits[config][name]} "
+                              + (" ".join(sorted(tests[config][name])) or "-"))
+    return status
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("infos", nargs="*", help="variant=lcov file, one per variant")
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--limit", type=float, default=90.0)
+    parser.add_argument("--data", required=True, help="folder with data/<test>/*.dat per variant")
+    parser.add_argument("--configs", required=True, help="variants whose cover points count")
+    parser.add_argument("--report", required=True)
+    parser.add_argument("--root", default=".", help="checkout that holds the RTL")
+    args = parser.parse_args()
+
+    excluded = read_exclusions(args.exclude, Path(args.root))
+    configs = args.configs.split()
+    report = []
+    problems = set()
+    status = 0
+
+    # The merged figure is the union of the variants, point by point. The
+    # simulator's own merge keeps the two tops apart and counts a line twice.
+    merged_lines = defaultdict(int)
+    merged_branches = defaultdict(int)
+    infos = dict(item.partition("=")[::2] for item in args.infos)
+    for config in configs:
+        if config not in infos:
+            print(f"FAIL coverage {config}: no lcov data")
+            status = 1
+            continue
+        lines, branches = read_info(infos[config])
+        for key, hits in lines.items():
+            merged_lines[key] += hits
+        for key, hits in branches.items():
+            merged_branches[key] += hits
+        status |= code_summary(config, lines, branches, excluded, args.limit, report, problems)
+    if len(infos) == len(configs):
+        status |= code_summary("merged", merged_lines, merged_branches, excluded, args.limit,
+                               report, problems)
+    else:
+        print("FAIL coverage merged: a variant has no lcov data")
+        status = 1
+
+    for problem in sorted(problems):
+        print(f"FAIL coverage exclusions: {problem}")
+        status = 1
+
+    status |= cover_summary(Path(args.data), configs, report)
+
+    Path(args.report).write_text("\n".join(report) + "\n")
     return status
 
 
