@@ -262,8 +262,8 @@ module lq_ingress_cal #(
   // Amplitude
   // ===========================================================================
   // The sum starts at half an output LSB, so the copy to CAL_AMPL rounds
-  // without an adder. A closed window clears the sum even when no word is
-  // taken in that cycle.
+  // without an adder. The start of a run and a closed window clear the sum
+  // and the word count even when no word is taken in that cycle.
   reg  [LQ_AMPL_WORDS_W-1:0] ampl_words;
   reg  [     AMPL_ACC_W-1:0] ampl_acc;
   reg                        ampl_close;
@@ -280,14 +280,14 @@ module lq_ingress_cal #(
       ampl_close <= 1'b0;
     end else begin
       ampl_close <= cal_take & ampl_last;
-      if (cal_take) begin
-        ampl_words <= ampl_words_base + 1'b1;
+      if (cal_take | cal_begin) begin
+        ampl_words <= ampl_words_base + {{(LQ_AMPL_WORDS_W - 1) {1'b0}}, cal_take};
       end
     end
   end
 
   always @(posedge clk) begin
-    if (cal_take | ampl_close) begin
+    if (cal_take | cal_begin | ampl_close) begin
       ampl_acc <= ampl_acc_base + {{(AMPL_ACC_W - MAG_SUM_W) {1'b0}}, ampl_word};
     end
   end
