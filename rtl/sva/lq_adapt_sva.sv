@@ -49,7 +49,13 @@ module lq_adapt_sva #(
     adp_mode_e2,
     coef_pending,
     ing_los,
-    ing_valid_i1
+    ing_valid_i1,
+    cfg_adapt_seed,
+    ctl_en_level,
+    ing_cal_seed,
+    ing_cal_ampl,
+    adp_level_acc,
+    adp_thr_acc
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -124,6 +130,13 @@ module lq_adapt_sva #(
   input logic coef_pending;
   input logic ing_los;
   input logic ing_valid_i1;
+
+  input logic cfg_adapt_seed;
+  input logic ctl_en_level;
+  input logic ing_cal_seed;
+  input logic [LQ_CAL_AMPL_W-1:0] ing_cal_ampl;
+  input logic [LQ_LEVELS*LQ_ACC_W-1:0] adp_level_acc;
+  input logic [LQ_THR_N*LQ_ACC_W-1:0] adp_thr_acc;
 
   // ==========================================================================
   // Ring slots
@@ -497,5 +510,60 @@ module lq_adapt_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       adp_commit |-> coef_adp_accept == (!ing_los && (!coef_pending || ing_valid_i1)))
   else $error("commit request accepted %0d against the pending commit", coef_adp_accept);
+
+  // ==========================================================================
+  // Seed from the measured amplitude
+  // ==========================================================================
+  // The levels move only by the cold start, the seed or an applied token,
+  // and a seed loads the PAM4 levels and thresholds of the amplitude.
+  function automatic logic [LQ_ACC_W-1:0] seed_value(input longint value);
+    longint limited;
+    limited = value > 511 ? 511 : (value < -512 ? -512 : value);
+    return LQ_ACC_W'(limited * 4096);
+  endfunction
+
+  logic                            seed_due;
+  longint                          seed_ampl;
+  logic   [LQ_LEVELS*LQ_ACC_W-1:0] seed_levels;
+  logic   [ LQ_THR_N*LQ_ACC_W-1:0] seed_thresholds;
+
+  assign seed_due = ing_cal_seed && cfg_adapt_seed && !ctl_run_a;
+  assign seed_ampl = longint'(ing_cal_ampl);
+  assign seed_levels = {
+    seed_value(3 * seed_ampl),
+    seed_value(seed_ampl),
+    seed_value(-seed_ampl),
+    seed_value(-3 * seed_ampl)
+  };
+  assign seed_thresholds = {seed_value(2 * seed_ampl), seed_value(0), seed_value(-2 * seed_ampl)};
+
+  a_level_source :
+  assert property (@(posedge clk) disable iff (!rst_n) adp_level_acc != $past(
+      adp_level_acc
+  ) |-> $past(
+      adp_cold || seed_due || (adp_apply_e2 && ctl_en_level)
+  ))
+  else $error("level accumulator changed without cold start, seed or token");
+
+  a_seed_levels :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_due && !adp_cold |=>
+      adp_level_acc == $past(
+      seed_levels
+  ))
+  else $error("seed of amplitude %0d loaded wrong levels", $past(seed_ampl));
+
+  genvar seed_thr;
+  generate
+    for (seed_thr = 0; seed_thr < LQ_THR_N; seed_thr = seed_thr + 1) begin : g_seed_thr
+      a_seed_threshold :
+      assert property (@(posedge clk) disable iff (!rst_n) seed_due && !adp_cold &&
+          !(reg_shadow_wr && reg_shadow_idx == IDX_W'(16 + seed_thr)) |=>
+          adp_thr_acc[seed_thr*LQ_ACC_W+:LQ_ACC_W] ==
+          $past(
+          seed_thresholds[seed_thr*LQ_ACC_W+:LQ_ACC_W]
+      ))
+      else $error("seed loaded a wrong threshold %0d", seed_thr);
+    end
+  endgenerate
 
 endmodule

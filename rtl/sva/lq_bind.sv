@@ -61,21 +61,28 @@ bind lq_core lq_core_sva #(
 bind lq_ingress lq_ingress_sva #(
     .LANES(LANES)
 ) u_ingress_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ing_valid_i1 (ing_valid_i1),
-    .ing_valid_i2 (ing_valid_i2),
-    .ing_phase_i1 (ing_phase_i1),
-    .reg_trim_wr  (reg_trim_wr),
-    .reg_sat_clear(reg_sat_clear),
-    .reg_cal_start(reg_cal_start),
-    .ing_trim     (ing_trim),
-    .ing_sat_count(ing_sat_count),
-    .ing_los      (ing_los),
-    .ing_los_set  (ing_los_set),
-    .ing_los_clear(ing_los_clear),
-    .ing_cal_busy (ing_cal_busy),
-    .ing_cal_done (ing_cal_done)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ing_valid_i1      (ing_valid_i1),
+    .ing_valid_i2      (ing_valid_i2),
+    .ing_phase_i1      (ing_phase_i1),
+    .reg_trim_wr       (reg_trim_wr),
+    .reg_sat_clear     (reg_sat_clear),
+    .reg_cal_start     (reg_cal_start),
+    .ing_trim          (ing_trim),
+    .ing_sat_count     (ing_sat_count),
+    .ing_los           (ing_los),
+    .ing_los_set       (ing_los_set),
+    .ing_los_clear     (ing_los_clear),
+    .ing_cal_busy      (ing_cal_busy),
+    .ing_cal_done      (ing_cal_done),
+    .ing_cal_ampl      (ing_cal_ampl),
+    .ing_cal_ampl_valid(ing_cal_ampl_valid),
+    .ing_cal_seed      (ing_cal_seed),
+    .cal_close         (u_cal.cal_close),
+    .cal_none          (u_cal.cal_none),
+    .cal_shift         (u_cal.cal_shift),
+    .cal_acc           (u_cal.cal_acc)
 );
 
 // Coefficient sets and tags
@@ -273,24 +280,43 @@ bind lq_adapt lq_adapt_sva #(
     .adp_mode_e2     (adp_mode_e2),
     .coef_pending    (lq_core.coef_pending),
     .ing_los         (lq_core.ing_los),
-    .ing_valid_i1    (lq_core.ing_valid_i1)
+    .ing_valid_i1    (lq_core.ing_valid_i1),
+    .cfg_adapt_seed  (cfg_adapt_seed),
+    .ctl_en_level    (ctl_en_level),
+    .ing_cal_seed    (ing_cal_seed),
+    .ing_cal_ampl    (ing_cal_ampl),
+    .adp_level_acc   (adp_level_acc),
+    .adp_thr_acc     (adp_thr_acc)
 );
 
 // Timing recovery
 bind lq_timing lq_timing_sva u_timing_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ctl_halt_t    (ctl_halt_t),
-    .cfg_phase_step(cfg_phase_step),
-    .reg_phase_wr  (reg_phase_wr),
-    .reg_wdata     (reg_wdata),
-    .reg_rail_clear(reg_rail_clear),
-    .tim_update    (tim_update),
-    .tim_step      (tim_step),
-    .phase_code    (phase_code),
-    .tim_rail      (tim_rail),
-    .tim_rail_event(tim_rail_event),
-    .tim_integ     (tim_integ)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctl_halt_t        (ctl_halt_t),
+    .cfg_phase_step    (cfg_phase_step),
+    .reg_phase_wr      (reg_phase_wr),
+    .reg_wdata         (reg_wdata),
+    .reg_rail_clear    (reg_rail_clear),
+    .tim_update        (tim_update),
+    .tim_step          (tim_step),
+    .phase_code        (phase_code),
+    .tim_rail          (tim_rail),
+    .tim_rail_event    (tim_rail_event),
+    .tim_integ         (tim_integ),
+    .cfg_timing_bias   (cfg_timing_bias),
+    .ing_cal_ampl      (ing_cal_ampl),
+    .ing_cal_ampl_valid(ing_cal_ampl_valid),
+    .tim_bias          (tim_bias)
+);
+
+bind lq_regs_adapt lq_timing_bias_sva #(
+    .BIAS_RESET(TIMING_BIAS_RESET)
+) u_timing_bias_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .write      (accept && hit_timing_bias),
+    .timing_bias(timing_bias)
 );
 
 // Sequencer
@@ -315,6 +341,9 @@ bind lq_seq lq_seq_sva #(
     .seq_done        (seq_done),
     .seq_frozen      (seq_frozen),
     .seq_done_event  (seq_done_event),
+    .cfg_adapt_ffe   (cfg_adapt_ffe),
+    .cfg_adapt_h1    (cfg_adapt_h1),
+    .ctl_en_ffe      (ctl_en_ffe),
     .ing_valid_i1    (ing_valid_i1),
     .cfg_len_offset  (cfg_len_offset),
     .cfg_len_timing  (cfg_len_timing),

@@ -23,6 +23,9 @@ module lq_seq_sva #(
     input logic [ 3:0] seq_done,
     input logic        seq_frozen,
     input logic        seq_done_event,
+    input logic        cfg_adapt_ffe,
+    input logic        cfg_adapt_h1,
+    input logic        ctl_en_ffe,
     input logic        ing_valid_i1,
     input logic [23:0] cfg_len_offset,
     input logic [23:0] cfg_len_timing,
@@ -177,6 +180,21 @@ module lq_seq_sva #(
   a_no_h1_without_dfe :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) DFE != 0 || !ctl_en_h1)
   else $error("h1 enabled in the FFE-only variant");
+
+  // ---------------------------------------------------------------------------
+  // Adaptation groups of the steps
+  // ---------------------------------------------------------------------------
+  // The FFE and h1 groups run together from the FFE step on, each also
+  // gated by its own ADAPT_CTRL bit.
+  logic tap_steps;
+
+  assign tap_steps = seq_step == LQ_SEQ_FFE || seq_step == LQ_SEQ_DFE || seq_step == LQ_SEQ_TRACK;
+
+  a_groups_by_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) cfg_seq_en |->
+      ctl_en_ffe == (tap_steps && cfg_adapt_ffe) &&
+      ctl_en_h1 == (tap_steps && cfg_adapt_h1 && DFE != 0))
+  else $error("FFE or h1 group enable wrong in step %0d", seq_step);
 
   // ---------------------------------------------------------------------------
   // Step ends and freeze

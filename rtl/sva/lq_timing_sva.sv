@@ -15,7 +15,11 @@ module lq_timing_sva (
     input logic [ 6:0] phase_code,
     input logic [ 1:0] tim_rail,
     input logic        tim_rail_event,
-    input logic [31:0] tim_integ
+    input logic [31:0] tim_integ,
+    input logic [11:0] cfg_timing_bias,
+    input logic [ 8:0] ing_cal_ampl,
+    input logic        ing_cal_ampl_valid,
+    input logic [13:0] tim_bias
 );
 
   localparam logic [6:0] CODE_MAX = 7'd127;
@@ -129,5 +133,67 @@ module lq_timing_sva (
   a_rail_event_code :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) tim_rail_event |-> (phase_code == 7'd0 && tim_rail[0]) || (phase_code == CODE_MAX && tim_rail[1]))
   else $error("rail event with the code off its rail");
+
+  // ---------------------------------------------------------------------------
+  // Detector bias
+  // ---------------------------------------------------------------------------
+  // floor(B x M / 128), with M at 128 before the first amplitude
+  logic signed [11:0] bias_register;
+  logic signed [13:0] bias_seen;
+  int                 bias_scale;
+  int                 bias_expected;
+
+  assign bias_register = cfg_timing_bias;
+  assign bias_seen     = tim_bias;
+  assign bias_scale    = ing_cal_ampl_valid ? int'(ing_cal_ampl) : 128;
+  assign bias_expected = (int'(bias_register) * bias_scale) >>> 7;
+
+  a_bias_scaled :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) int'(bias_seen) == bias_expected)
+  else
+    $error(
+        "detector bias %0d, expected %0d from TIMING_BIAS %0d and scale %0d",
+        bias_seen,
+        bias_expected,
+        bias_register,
+        bias_scale
+    );
+
+endmodule
+
+// ============================================================================
+// TIMING_BIAS register
+// ============================================================================
+// Bound to the adaptation register block, which holds TIMING_BIAS.
+module lq_timing_bias_sva #(
+    parameter integer BIAS_RESET = 0
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        write,
+    input logic [11:0] timing_bias
+);
+
+  logic first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first <= 1'b1;
+    end else begin
+      first <= 1'b0;
+    end
+  end
+
+  a_bias_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) first |-> timing_bias == 12'(BIAS_RESET))
+  else $error("TIMING_BIAS left reset at %0d, parameter %0d", $signed(timing_bias), BIAS_RESET);
+
+  a_bias_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !first && timing_bias != $past(
+      timing_bias
+  ) |-> $past(
+      write
+  ))
+  else $error("TIMING_BIAS changed without a write");
 
 endmodule
