@@ -15,7 +15,8 @@ Two variants are built from one core module (``lq_core``) with the parameter
 three-threshold slicer, for 500 m reach at the lowest power. ``lq_eq_dfe``
 replaces the slicer with a one-tap look-ahead decision-feedback equalizer
 (DFE), for 2 km. The number of lanes is the parameter ``LANES`` (160 shipped,
-20 for place and route), which must be a multiple of 10 and at least 20.
+20 for place and route), which must be ten times a power of two and at least
+20. Any other value stops elaboration in both tops.
 
 The datapath is a straight pipeline of ingress, polyphase FFE, decision stage
 and output mapping. The coefficient-set unit feeds the FFE and the decision
@@ -172,9 +173,19 @@ estimates the mean of each sub-ADC, because the median of PAM4 traffic can lie
 anywhere between the two inner levels. Every trimmed sample is added to a
 22-bit signed accumulator of its sub-ADC and counted, and after each word that
 brings the count to 2^CAL_SHIFT or more the trim moves by the rounded block
-mean, saturating at -64 and 63, and both are cleared. The first three words
-of a block are still trimmed with the old value, which is small against the
-410 words of a block at 160 lanes and the reset ``CAL_SHIFT``.
+mean, saturating at -64 and 63, and both are cleared. A block mean below 3/4
+LSB in magnitude leaves the trim alone, so that estimation noise does not move
+the trim of a sub-ADC without offset. The dead band is tested with two signed
+compares of four times the block sum against a limit of 3 x 2^CAL_SHIFT,
+which is set at the start of the run. The first three words of a block are
+still trimmed with the old value, which is small against the 1,640 words of a
+block at 160 lanes and the reset ``CAL_SHIFT``.
+
+During a run the engine also sums the magnitudes of the trimmed samples of
+lanes 0 to 15 over windows of 1,024 words and copies the rounded mean to
+``CAL_AMPL``. The sum starts each window at 2^11, so its top nine bits are
+already rounded and the copy needs no adder. A strobe in the first idle cycle
+after a run that wrote ``CAL_AMPL`` tells adaptation that a seed can be made.
 
 4.2 Polyphase FFE
 -----------------
@@ -247,6 +258,22 @@ Only those lanes' z values travel from D1 to D4.
 O1 maps each level index to its Gray code and registers ``dec_valid`` and
 ``dec_data``.
 
+4.6 Timing recovery and sequencer
+---------------------------------
+
+The Mueller-Muller sum of a timing token is formed in the cycle after the
+decision stage, and the detector bias is added in the same cycle. The bias is
+``TIMING_BIAS`` times ``CAL_AMPL.AMPL`` (128 before the first measurement),
+shifted right by 7. Both operands are registers, so the 12 x 10 product is
+formed beside the detector terms and the loop cycle only sees a 15-bit
+detector output. The reset value of ``TIMING_BIAS`` is the parameter
+``TIMING_BIAS_RESET`` of each top, passed through ``lq_core`` to
+``lq_regs_adapt``.
+
+The sequencer enables the FFE and h1 groups together from the FFE step on, so
+that h1 and not the first post-cursor tap takes the first post-cursor of the
+channel.
+
 5. Coefficient sets and commit
 ==============================
 
@@ -291,6 +318,12 @@ The following rules decide how adaptation meets the coefficient sets.
   loads the matching accumulator, with the value in its top bits and zeros
   below. Adaptation therefore continues from the set that software wrote, and
   its next commit does not return to the cold start.
+- After a calibration run that wrote ``CAL_AMPL``, the level and threshold
+  accumulators are seeded with the PAM4 levels of the measured amplitude when
+  ``ADAPT_CTRL.SEED`` is 1 and adaptation is stopped. The seed values take one
+  adder and a saturation from the ``CAL_AMPL`` register and enter through the
+  load input of the accumulators, so they stay off the update adders. A
+  threshold write in the same cycle wins over the seed of its accumulator.
 - In tracking, gated taps are un-gated every ``GATE_PERIOD`` commits and
   adapt for ``GATE_LENGTH`` updates, and the next commit evaluates them
   again. A tap whose best value has grown with a drifting channel is
