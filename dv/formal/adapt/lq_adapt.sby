@@ -24,10 +24,10 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-tokens_ffe: read_slang -I. --top lq_adapt_formal -G DFE=0 -G COMMITS=0 -f files.f
-tokens_dfe: read_slang -I. --top lq_adapt_formal -G DFE=1 -G COMMITS=0 -f files.f
-commits_ffe: read_slang -I. --top lq_adapt_formal -G DFE=0 -G COMMITS=1 -f files.f
-full_dfe: read_slang -I. --top lq_adapt_formal -G DFE=1 -G COMMITS=1 -f files.f
+tokens_ffe: read_slang -Iinclude --top lq_adapt_formal -G DFE=0 -G COMMITS=0 -f files.f
+tokens_dfe: read_slang -Iinclude --top lq_adapt_formal -G DFE=1 -G COMMITS=0 -f files.f
+commits_ffe: read_slang -Iinclude --top lq_adapt_formal -G DFE=0 -G COMMITS=1 -f files.f
+full_dfe: read_slang -Iinclude --top lq_adapt_formal -G DFE=1 -G COMMITS=1 -f files.f
 prep -top lq_adapt_formal
 
 [file files.f]
@@ -43,8 +43,7 @@ lq_coef.v
 lq_adapt_formal.sv
 
 [files]
-rtl/include/lq_defs.vh
-rtl/include/lq_regmap.vh
+rtl/include
 rtl/lq_adapt.v
 rtl/lq_adapt_acc.v
 rtl/lq_adapt_commit.v

@@ -18,13 +18,12 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-ffe: read_slang -I. --top lq_apb_formal -G DFE=0 lq_reset_sync.v lq_regs.v lq_regs_adapt.v lq_regs_mon.v lq_apb_formal.sv
-dfe: read_slang -I. --top lq_apb_formal -G DFE=1 lq_reset_sync.v lq_regs.v lq_regs_adapt.v lq_regs_mon.v lq_apb_formal.sv
+ffe: read_slang -Iinclude --top lq_apb_formal -G DFE=0 lq_reset_sync.v lq_regs.v lq_regs_adapt.v lq_regs_mon.v lq_apb_formal.sv
+dfe: read_slang -Iinclude --top lq_apb_formal -G DFE=1 lq_reset_sync.v lq_regs.v lq_regs_adapt.v lq_regs_mon.v lq_apb_formal.sv
 prep -top lq_apb_formal
 
 [files]
-rtl/include/lq_defs.vh
-rtl/include/lq_regmap.vh
+rtl/include
 rtl/lq_reset_sync.v
 rtl/lq_regs.v
 rtl/lq_regs_adapt.v

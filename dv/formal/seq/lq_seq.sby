@@ -25,14 +25,13 @@ smt: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
-restart_ffe_model: read_slang -I. --top lq_seq_formal -G DFE=0 -G BOUND=0 lq_seq.v lq_seq_formal.sv
-restart_dfe_model: read_slang -I. --top lq_seq_formal -G DFE=1 -G BOUND=0 lq_seq.v lq_seq_formal.sv
-bound_ffe_model: read_slang -I. --top lq_seq_formal -G DFE=0 -G BOUND=1 lq_seq.v lq_seq_formal.sv
-bound_dfe_model: read_slang -I. --top lq_seq_formal -G DFE=1 -G BOUND=1 lq_seq.v lq_seq_formal.sv
+restart_ffe_model: read_slang -Iinclude --top lq_seq_formal -G DFE=0 -G BOUND=0 lq_seq.v lq_seq_formal.sv
+restart_dfe_model: read_slang -Iinclude --top lq_seq_formal -G DFE=1 -G BOUND=0 lq_seq.v lq_seq_formal.sv
+bound_ffe_model: read_slang -Iinclude --top lq_seq_formal -G DFE=0 -G BOUND=1 lq_seq.v lq_seq_formal.sv
+bound_dfe_model: read_slang -Iinclude --top lq_seq_formal -G DFE=1 -G BOUND=1 lq_seq.v lq_seq_formal.sv
 prep -top lq_seq_formal
 
 [files]
-rtl/include/lq_defs.vh
-rtl/include/lq_regmap.vh
+rtl/include
 rtl/lq_seq.v
 dv/formal/seq/lq_seq_formal.sv
