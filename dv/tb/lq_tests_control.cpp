@@ -432,8 +432,8 @@ LQ_TEST(calibration, kBoth) {
   lq_result("calibration %s%d worst trim error %d LSB over 16 sub-ADCs",
             bench.dfe ? "dfe" : "ffe", bench.lanes, worst);
 
-  // Back to bit-exact compare with the trims found
-  bench.model.resync_trims(trims);
+  // Every word of the run was compared, with the trims moving
+  bench.expect_exact(static_cast<uint64_t>(words), "calibration");
   bench.write_ok(kRegTrim0 + 4, 0);
   bench.run(200);
 
