@@ -5,6 +5,8 @@
 
 #include <cstdint>
 
+#include "lq_model.h"
+
 namespace regs {
 
 // ----------------------------------------------------------------------------
@@ -28,6 +30,7 @@ constexpr uint32_t kPhaseStep     = 0x288;
 constexpr uint32_t kPhaseCode     = 0x28C;
 constexpr uint32_t kTimingStatus  = 0x290;
 constexpr uint32_t kTimingInteg   = 0x294;
+constexpr uint32_t kTimingBias    = 0x298;
 
 constexpr uint32_t kMonCtrl       = 0x300;
 constexpr uint32_t kMonWindow     = 0x304;
@@ -70,6 +73,7 @@ constexpr uint32_t kAdaptFreeze   = 1u << 2;
 constexpr uint32_t kAdaptFfe      = 1u << 4;
 constexpr uint32_t kAdaptH1       = 1u << 5;
 constexpr uint32_t kAdaptLevel    = 1u << 6;
+constexpr uint32_t kAdaptSeed     = 1u << 7;
 constexpr uint32_t kAdaptGroups   = kAdaptFfe | kAdaptH1 | kAdaptLevel;
 
 constexpr uint32_t kAcqDone       = 1u << 0;
@@ -100,17 +104,18 @@ inline uint32_t gains(int kp_acq, int ki_acq, int kp_trk, int ki_trk) {
 // ----------------------------------------------------------------------------
 // Reset values
 // ----------------------------------------------------------------------------
-constexpr uint32_t kAdaptCtrlReset   = 0x70;
-constexpr uint32_t kStepAcqReset     = 0x8873;
-constexpr uint32_t kStepTrkReset     = 0x6651;
-constexpr uint32_t kCommitIntvlReset = 16;
-constexpr int      kLevelInitReset[4] = {-384, -128, 128, 384};
-constexpr uint32_t kGatePeriodReset  = 64;
-constexpr uint32_t kGateLengthReset  = 256;
-constexpr uint32_t kTimingGainReset  = 0xE3C2;
-constexpr uint32_t kPhaseStepReset   = 1;
-constexpr uint32_t kMonWindowReset   = 4096;
-constexpr uint32_t kSeqLenReset[4]   = {256, 2048, 4096, 2048};  // OFFSET, TIMING, FFE, DFE
+// Taken from the model, where the tuned values are kept once
+constexpr uint32_t kAdaptCtrlReset   = lq::kAdaptCtrlReset;
+constexpr uint32_t kStepAcqReset     = lq::kStepAcqReset;
+constexpr uint32_t kStepTrkReset     = lq::kStepTrkReset;
+constexpr uint32_t kCommitIntvlReset = lq::kCommitIntvlReset;
+constexpr const int* kLevelInitReset = lq::kLevelInitReset;
+constexpr uint32_t kGatePeriodReset  = lq::kGatePeriodReset;
+constexpr uint32_t kGateLengthReset  = lq::kGateLengthReset;
+constexpr uint32_t kTimingGainReset  = lq::kTimingGainReset;
+constexpr uint32_t kPhaseStepReset   = lq::kPhaseStepReset;
+constexpr uint32_t kMonWindowReset   = lq::kMonWindowReset;
+constexpr const uint32_t* kSeqLenReset = lq::kSeqLenReset;  // OFFSET, TIMING, FFE, DFE
 // clang-format on
 
 }  // namespace regs

@@ -33,22 +33,23 @@ LQ_TEST(register_reset_values, kBoth) {
       {kRegLosWindow, 64},
       {kRegLosOn, lanes * 4},
       {kRegLosOff, lanes * 16},
-      {kRegCalWords, 2048},
-      {kRegCalShift, 12},
-      {kRegMainPos, 2},
-      {kRegGateThresh, 4},
-      {kRegGateCtrl, 0},
-      {kRegThreshInit0, static_cast<uint32_t>(-256)},
-      {kRegThreshInit0 + 4, 0},
-      {kRegThreshInit0 + 8, 256},
+      {kRegCalWords, static_cast<uint32_t>(kCalWordsReset)},
+      {kRegCalShift, static_cast<uint32_t>(kCalShiftReset)},
+      {kRegCalAmpl, 0},
+      {kRegMainPos, static_cast<uint32_t>(kMainPosReset)},
+      {kRegGateThresh, static_cast<uint32_t>(kGateThreshReset)},
+      {kRegGateCtrl, kGateCtrlReset ? 1u : 0u},
+      {kRegThreshInit0, static_cast<uint32_t>(kThreshInitReset[0])},
+      {kRegThreshInit0 + 4, static_cast<uint32_t>(kThreshInitReset[1])},
+      {kRegThreshInit0 + 8, static_cast<uint32_t>(kThreshInitReset[2])},
       {kRegActiveGated, 0},
       {kRegShadowGated, 0},
       {kRegCommitCount, 0},
   };
   for (int r = 0; r < 4; ++r) table.push_back({kRegTrim0 + 4u * r, 0});
   for (int i = 0; i < kTaps; ++i) {
-    table.push_back({kRegShadowC0 + 4u * i, i == 2 ? 128u : 0u});
-    table.push_back({kRegActiveC0 + 4u * i, i == 2 ? 128u : 0u});
+    table.push_back({kRegShadowC0 + 4u * i, i == kMainPosReset ? 128u : 0u});
+    table.push_back({kRegActiveC0 + 4u * i, i == kMainPosReset ? 128u : 0u});
   }
   for (int j = 0; j < kThr; ++j) {
     uint32_t value = static_cast<uint32_t>(kThreshInitReset[j]);
@@ -76,6 +77,7 @@ LQ_TEST(register_reset_values, kBoth) {
       {regs::kPhaseCode, 64},
       {regs::kTimingStatus, 0},
       {regs::kTimingInteg, 0},
+      {regs::kTimingBias, static_cast<uint32_t>(timing_bias_reset(bench.dfe))},
       {regs::kMonCtrl, 0},
       {regs::kMonWindow, regs::kMonWindowReset},
       {regs::kMonCount, 0},
@@ -163,13 +165,13 @@ LQ_TEST(register_access, kBoth) {
   bench.expect(bench.read_ok(kRegCommitCount) == 0, "refused CMD write committed");
 
   // Read-only registers keep their values
-  const uint32_t read_only[] = {kRegId,          kRegConfig,      kRegStatus,
-                                kRegSatCount,    kRegActiveC0,    kRegActiveT0,
-                                kRegActiveGated, kRegShadowGated, kRegCommitCount,
-                                regs::kLevel0,   regs::kUpdateCount, regs::kAdaptStatus,
-                                regs::kTimingInteg, regs::kErrPow0Lo, regs::kErrCnt0,
-                                regs::kMonCount, regs::kPrbsStatus, regs::kPrbsErrHi,
-                                regs::kSeqState, regs::kHist0};
+  const uint32_t read_only[] = {kRegId,          kRegConfig,         kRegStatus,
+                                kRegSatCount,    kRegCalAmpl,        kRegActiveC0,
+                                kRegActiveT0,    kRegActiveGated,    kRegShadowGated,
+                                kRegCommitCount, regs::kLevel0,      regs::kUpdateCount,
+                                regs::kAdaptStatus, regs::kTimingInteg, regs::kErrPow0Lo,
+                                regs::kErrCnt0,  regs::kMonCount,    regs::kPrbsStatus,
+                                regs::kPrbsErrHi, regs::kSeqState,   regs::kHist0};
   for (uint32_t addr : read_only) {
     uint32_t before = bench.read_ok(addr);
     bench.expect(bench.write(addr, ~before), "write to read-only 0x%03X accepted", addr);
@@ -186,8 +188,8 @@ LQ_TEST(register_access, kBoth) {
       bench.expect(bench.write(addr, 0), "write to unmapped 0x%03X accepted", addr);
     }
   }
-  // Adaptation 16, timing 6, monitor 19, sequencer 5, histogram 64
-  int expected_mapped = 4 + 3 + 4 + 7 + 15 + 3 + 6 + 15 + 3 + 3 + (bench.dfe ? 2 : 0) + 16 + 6 +
+  // Adaptation 16, timing 7, monitor 19, sequencer 5, histogram 64
+  int expected_mapped = 4 + 3 + 4 + 8 + 15 + 3 + 6 + 15 + 3 + 3 + (bench.dfe ? 2 : 0) + 16 + 7 +
                         19 + 5 + 64 + (bench.dfe ? 1 : 0);
   bench.expect(mapped == expected_mapped, "%d mapped addresses, expected %d", mapped,
                expected_mapped);

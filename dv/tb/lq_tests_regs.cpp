@@ -18,7 +18,7 @@ using namespace lq;
 LQ_TEST(control_register_access, kBoth) {
   start(bench);
   std::vector<Field> fields = {
-      {regs::kAdaptCtrl,     0x76,     0},
+      {regs::kAdaptCtrl,     0xF6,     0},
       {regs::kStepAcq,       0xFFFF,   0},
       {regs::kStepTrk,       0xFFFF,   0},
       {regs::kCommitIntvl,   0xFFFF,   0},
@@ -28,6 +28,7 @@ LQ_TEST(control_register_access, kBoth) {
       {regs::kTimingGain,    0xFFFF,   0},
       {regs::kPhaseStep,     0xF,      0},
       {regs::kPhaseCode,     0x7F,     0},
+      {regs::kTimingBias,    0xFFF,    12},
       {regs::kMonCtrl,       0x1,      0},
       {regs::kMonWindow,     0xFFFFF,  0},
       {regs::kPrbsCtrl,      0x1,      0},
@@ -85,7 +86,7 @@ LQ_TEST(control_register_access, kBoth) {
   }
 
   // Unmapped words inside the new blocks
-  for (uint32_t addr : {0x240u, 0x27Cu, 0x298u, 0x2FCu, 0x350u, 0x37Cu, 0x398u, 0x3FCu, 0x500u}) {
+  for (uint32_t addr : {0x240u, 0x27Cu, 0x29Cu, 0x2FCu, 0x350u, 0x37Cu, 0x398u, 0x3FCu, 0x500u}) {
     bool err = false;
     bench.read(addr, &err);
     bench.expect(err, "unmapped 0x%03X read without pslverr", addr);
