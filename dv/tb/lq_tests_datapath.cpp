@@ -240,35 +240,53 @@ LQ_TEST(commit_during_los, kBoth) {
   bench.expect(bench.read_ok(kRegCommitCount) == 2, "commits during los did not apply");
 }
 
-// Software commit accepted in the cycle that los rises
+// Software commit accepted in the cycle that los rises. A first run finds
+// that cycle on the port, and a second run with the same seed and accesses
+// places the commit access in it.
 LQ_TEST(commit_los_rising, kBoth) {
-  start(bench);
-  bench.write_ok(kRegLosWindow, 4);
-  bench.write_ok(kRegLosOn, bench.lanes);
-  bench.write_ok(kRegLosOff, 2 * bench.lanes);
-  bench.soft_reset();
-  bench.signal = LqSignal::kPam4;
-  bench.traffic = true;
-  bench.run(40);
-  bench.expect(!bench.harness.los(), "los did not fall on a loud input");
+  auto run = [&](uint64_t commit_at) {
+    LqBench local(4321);
+    start(local);
+    local.write_ok(kRegLosWindow, 4);
+    local.write_ok(kRegLosOn, local.lanes);
+    local.write_ok(kRegLosOff, 2 * local.lanes);
+    local.soft_reset();
+    local.signal = LqSignal::kPam4;
+    local.traffic = true;
+    local.run(40);
+    bench.expect(!local.harness.los(), "los did not fall on a loud input");
+    local.write_shadow_coef(1, 30);
+    local.write_shadow_thr(1, 12);
+    local.signal = LqSignal::kQuiet;
 
-  bench.write_shadow_coef(1, 30);
-  bench.write_shadow_thr(1, 12);
-  bench.signal = LqSignal::kQuiet;
-  uint64_t rise = 0;
-  bool value = false;
-  for (int i = 0; i < 40 && !bench.model.next_los_change(rise, value); ++i) bench.run(1);
-  bench.expect(value && rise > bench.cycle() + 1, "no los rise could be aligned");
-  if (value && rise > bench.cycle() + 1) {
-    bench.run_until(rise - 1);
-    bench.commit();
-    bench.expect(bench.harness.last_access_cycle() == rise, "commit access not aligned");
-    bench.expect(bench.harness.los(), "los not 1 in the commit access cycle");
-  }
-  bench.run(20);
-  drain(bench);
-  bench.expect(bench.read_ok(kRegCommitCount) == 1, "commit at the los rise did not apply");
-  bench.expect(bench.read_ok(kRegActiveC0 + 4) == 30, "ACTIVE_C1 is not 30");
+    uint64_t rise = 0;
+    if (commit_at) {
+      local.run_until(commit_at - 1);
+      local.commit();
+      bench.expect(local.harness.last_access_cycle() == commit_at, "commit access not aligned");
+      bench.expect(local.harness.los(), "los not 1 in the commit access cycle");
+    } else {
+      for (int i = 0; i < 60 && !rise; ++i) {
+        local.run(1);
+        if (local.harness.los()) rise = local.cycle() - 1;
+      }
+    }
+    local.run(20);
+    drain(local);
+    if (commit_at) {
+      bench.expect(local.read_ok(kRegCommitCount) == 1, "commit at the los rise did not apply");
+      bench.expect(local.read_ok(kRegActiveC0 + 4) == 30, "ACTIVE_C1 is not 30");
+    }
+    std::vector<std::string> lines;
+    local.summary(lines);
+    bench.expect(local.passed(), "run with the commit at %llu: %s",
+                 static_cast<unsigned long long>(commit_at),
+                 lines.empty() ? "" : lines.front().c_str());
+    return rise;
+  };
+  const uint64_t rise = run(0);
+  bench.expect(rise != 0, "los never rose on the quiet input");
+  if (rise) run(rise);
 }
 
 // ============================================================================
