@@ -161,18 +161,8 @@ void LqBench::count_link_errors(const std::vector<uint8_t>& levels) {
 // ----------------------------------------------------------------------------
 // Control
 // ----------------------------------------------------------------------------
-// Checker failures at the very first clock edge come from the random initial
-// state: a flop whose asynchronous reset is already low at time zero sees no
-// reset edge before that clock. They are kept apart from the rest of the run,
-// and any later failure, also within the first reset, counts.
 void LqBench::hard_reset(int cycles) {
-  harness.hold_reset(cycles);
-  harness.step();
-  if (!first_reset_done_) {
-    first_reset_done_ = true;
-    reset_assertions_ = harness.assertion_errors();
-  }
-  harness.run(cycles - 1);
+  harness.hard_reset(cycles);
   words_sent = 0;
   sent_stream.clear();
 }
@@ -262,8 +252,7 @@ void LqBench::expect_exact(uint64_t words, const char* what) {
 }
 
 bool LqBench::passed() const {
-  return failures_ == 0 && checker.errors() == 0 &&
-         harness.assertion_errors() == reset_assertions_;
+  return failures_ == 0 && checker.errors() == 0 && harness.assertion_errors() == 0;
 }
 
 void LqBench::summary(std::vector<std::string>& lines) const {
@@ -273,8 +262,6 @@ void LqBench::summary(std::vector<std::string>& lines) const {
   for (const std::string& text : checker.messages()) lines.push_back("model: " + text);
   if (checker.errors() > static_cast<int>(checker.messages().size()))
     lines.push_back("model: " + std::to_string(checker.errors()) + " mismatches in all");
-  if (harness.assertion_errors() > reset_assertions_)
-    lines.push_back("assertions: " +
-                    std::to_string(harness.assertion_errors() - reset_assertions_) +
-                    " failed after the first reset");
+  if (harness.assertion_errors() > 0)
+    lines.push_back("assertions: " + std::to_string(harness.assertion_errors()) + " failed");
 }

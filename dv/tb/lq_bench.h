@@ -126,7 +126,6 @@ class LqBench {
   // Fails unless the model still predicts every port value and at least
   // the given number of output words were compared
   void expect_exact(uint64_t words, const char* what);
-  int assertions_in_first_reset() const { return reset_assertions_; }
   void summary(std::vector<std::string>& lines) const;
 
   int random_int(int low, int high) {
@@ -140,8 +139,6 @@ class LqBench {
 
   int failures_ = 0;
   std::vector<std::string> messages_;
-  bool first_reset_done_ = false;
-  int reset_assertions_ = 0;
 };
 
 // ----------------------------------------------------------------------------

@@ -23,7 +23,6 @@ void LqChecker::check(const LqPortCycle& port) {
   in.pwdata = port.pwdata;
   model_.eval(in, out_);
   const LqModel::Out& out = out_;
-  if (port.cycle < first_cycle) return;
   if (port.cycle >= trace_first && port.cycle <= trace_last)
     std::printf("trace %llu: rst_n %d valid %d apb %d%d%d 0x%03X w 0x%08X r 0x%08X err %d/%d "
                 "dec %d/%d los %d/%d irq %d/%d code %d/%d\n",

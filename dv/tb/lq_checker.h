@@ -17,10 +17,6 @@ class LqChecker {
   // Feeds the model with the port inputs of the cycle and compares outputs
   void check(const LqPortCycle& port);
 
-  // The first cycle shows the random initial state, because the asynchronous
-  // reset of the first cycle only settles at its edge in the simulator.
-  uint64_t first_cycle = 1;
-
   // Compare switches, all on by default
   bool compare_dec = true;
   bool compare_los = true;

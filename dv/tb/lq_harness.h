@@ -92,6 +92,7 @@ class LqHarness {
     top_->paddr = 0;
     top_->pwdata = 0;
     top_->eval();
+    power_on();
   }
 
   ~LqHarness() {
@@ -111,6 +112,22 @@ class LqHarness {
   void set_source(AdcSource source) { source_ = std::move(source); }
   void set_sink(DecSink sink) { sink_ = std::move(sink); }
   void set_monitor(Monitor monitor) { monitor_ = std::move(monitor); }
+
+  // Power-on reset ahead of cycle 0. Flops on the synchronized resets may
+  // start at 0 and see no reset edge, so one clock edge with rst_n low loads
+  // them. Assertions are off for that edge only, because they would sample
+  // the random power-up state.
+  void power_on() {
+    context_->assertOn(false);
+    top_->rst_n = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+    context_->assertOn(true);
+  }
 
   // Hard reset: rst_n low for the given cycles, then released. The harness
   // does not wait for the synchronizer, because the next APB access waits on

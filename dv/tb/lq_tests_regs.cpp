@@ -452,9 +452,6 @@ LQ_TEST(control_random_init, kBoth) {
     std::vector<std::string> lines;
     local->summary(lines);
     bench.expect(local->passed(), "seed %u: %s", seed, lines.empty() ? "" : lines.front().c_str());
-    if (local->assertions_in_first_reset())
-      bench.note("seed %u: %d checker reports at the first clock edge, still in reset", seed,
-                 local->assertions_in_first_reset());
   }
 }
 
