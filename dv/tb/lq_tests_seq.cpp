@@ -14,9 +14,8 @@ namespace {
 
 constexpr int kLosWindow = 16;
 
-// Step lengths in words. Calibration runs 16 words with CAL_SHIFT 14, so no
-// trim can move, and OFFSET always ends on its count, well after the
-// calibration, so the model stays exact through it.
+// Step lengths in words. Calibration runs 16 words at the reset CAL_SHIFT, so
+// no trim moves, and OFFSET ends on its count well after the calibration.
 struct Lengths {
   uint32_t offset, timing, ffe, dfe;
 };
@@ -33,7 +32,6 @@ void set_lengths(LqBench& bench, const Lengths& lengths) {
   bench.write_ok(regs::kSeqLenFfe, lengths.ffe);
   if (bench.dfe) bench.write_ok(regs::kSeqLenDfe, lengths.dfe);
   bench.write_ok(kRegCalWords, 16);
-  bench.write_ok(kRegCalShift, 14);
 }
 
 int step_of(uint32_t state) { return static_cast<int>(state & 7); }
@@ -260,8 +258,6 @@ LQ_TEST(seq_soft_reset_track, kBoth | kNarrow) {
   Lengths lengths = {100, 600, 1500, 600};  // OFFSET well past calibration
   set_lengths(bench, lengths);
   bench.write_ok(kRegGateThresh, 6);
-  bench.write_ok(kRegGateCtrl, 1);
-  bench.write_ok(regs::kCommitIntvl, 4);
   bench.write_ok(regs::kSeqCtrl, regs::kSeqEn | regs::kSeqAuto);
   open_link(bench, "500m", 4, 1.0, 54);
   bench.expect(wait_step(bench, regs::kTrack, 6000) != 0, "TRACK not reached");
