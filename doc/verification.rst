@@ -418,6 +418,16 @@ Test                                 Variant   Covers
                                                no gating before TRACK (R5)
 ``seq_resets_mid_traffic``           both      soft reset and ``rst_n`` alone with the loops
                                                running, access in the first cycle after each
+``bringup_offsets_b2b``              both      bring-up from ``SEQ_START`` with sub-ADC offsets of
+                                               -4 to +4 LSB and ``CAL_SHIFT`` 12, trims moving in
+                                               OFFSET and in a second run in TRACK, every word and
+                                               read against the model, trims within 2
+``bringup_offsets_2km``              20        as ``bringup_offsets_b2b`` on the 2 km channel
+``calibration_pam4_zero``            both      one block of 2^14 samples per sub-ADC at the reset
+                                               ``CAL_SHIFT`` on full-swing channel traffic, every
+                                               trim 0 on eight seeds
+``calibration_pam4_offsets``         both      as ``calibration_pam4_zero`` with offsets of -4 to
+                                               +4 LSB, every trim within 1 on four seeds
 ===================================  ========  ====================================================
 
 The unit testbenches run the scenarios in the following table, each on a

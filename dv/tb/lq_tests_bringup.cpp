@@ -1,0 +1,169 @@
+// ============================================================================
+// lq_tests_bringup.cpp : calibration, seed, bias and LOS write tests
+// ============================================================================
+#include <algorithm>
+#include <cstdlib>
+#include <memory>
+
+#include "lq_loops.h"
+
+using namespace lq;
+using namespace loops;
+
+namespace {
+
+// Sub-ADC offsets of -4 to +4 LSB, each value at least once
+constexpr int kOffsets[kSubAdc] = {-4, 3, -1, 2, 0, -3, 4, 1, -2, 0, 3, -4, 1, -1, 2, 4};
+
+// Words that hold one block of 2^shift samples per sub-ADC, with a margin
+int block_words(const LqBench& bench, int shift) {
+  const int per_word = bench.lanes / kSubAdc;
+  const int rest = bench.lanes % kSubAdc;
+  const int samples = 1 << shift;
+  const int words = samples * kSubAdc / bench.lanes + 1;
+  return words + (rest || per_word == 0 ? 64 : 8);
+}
+
+void read_trims(LqBench& bench, int trims[kSubAdc]) {
+  for (int r = 0; r < 4; ++r) {
+    const uint32_t value = bench.read_ok(kRegTrim0 + 4 * r);
+    for (int b = 0; b < 4; ++b) trims[4 * r + b] = sign_extend(value >> (8 * b), 7);
+  }
+}
+
+std::string trim_text(const int trims[kSubAdc]) {
+  std::string text;
+  for (int k = 0; k < kSubAdc; ++k) text += (k ? " " : "") + std::to_string(trims[k]);
+  return text;
+}
+
+// Polls STATUS until CAL_BUSY reads 0 or the limit passes
+bool wait_calibration(LqBench& bench, uint64_t limit) {
+  const uint64_t end = bench.cycle() + limit;
+  while (bench.cycle() < end) {
+    if (!(bench.read_ok(kRegStatus) & kStatusCalBusy)) return true;
+    bench.run(30);
+  }
+  return false;
+}
+
+// Polls SEQ_STATE until the step is reached or the limit passes
+bool wait_step(LqBench& bench, int step, uint64_t limit) {
+  const uint64_t end = bench.cycle() + limit;
+  while (bench.cycle() < end) {
+    if (static_cast<int>(bench.read_ok(regs::kSeqState) & 7) == step) return true;
+    bench.run(20);
+  }
+  return false;
+}
+
+// Verdict of a local bench, folded into the test
+void fold(LqBench& bench, LqBench& local, const std::string& what) {
+  std::vector<std::string> lines;
+  local.summary(lines);
+  bench.expect(local.passed(), "%s: %s", what.c_str(), lines.empty() ? "" : lines.front().c_str());
+}
+
+}  // namespace
+
+// ============================================================================
+// Bring-up with sub-ADC offsets
+// ============================================================================
+// The sequencer runs OFFSET to TRACK on the closed-loop channel with every
+// sub-ADC off by -4 to +4 LSB. Two blocks of 2^12 samples make the trims move
+// during OFFSET, and a second run started in TRACK moves them again while
+// adaptation and timing run. Every word and every read is compared. A block
+// of 2^12 samples estimates a mean to about 0.6 LSB rms, so the trims are
+// held to 2 LSB here; the bound of 1 LSB is for the reset CAL_SHIFT.
+void bringup_offsets(LqBench& bench, const char* channel) {
+  start(bench);
+  const int shift = 12;
+  bench.write_ok(kRegCalShift, shift);
+  bench.write_ok(kRegCalWords, 2 * block_words(bench, shift));
+  bench.write_ok(kRegIrqEnable, (1u << kIrqSeqDone) | (1u << kIrqCalDone));
+  std::copy(kOffsets, kOffsets + kSubAdc, bench.offset);
+  const channel_model::NoiseLevel& level = open_link(bench, channel, 4, 1.0, 61);
+  bench.write_ok(regs::kSeqCtrl, regs::kSeqEn);
+  bench.write_ok(kRegCmd, regs::kCmdSeqStart);
+
+  // OFFSET: trims, CAL_AMPL and levels read while they move
+  int reads = 0;
+  while (static_cast<int>(bench.read_ok(regs::kSeqState) & 7) == regs::kOffset && reads < 1000) {
+    bench.read_ok(kRegTrim0 + 4 * (reads % 4));
+    bench.read_ok(kRegCalAmpl);
+    bench.read_ok(regs::kLevel0 + 4 * (reads % 4));
+    bench.run(20);
+    ++reads;
+  }
+  int trims[kSubAdc];
+  read_trims(bench, trims);
+  int worst = 0;
+  for (int k = 0; k < kSubAdc; ++k) worst = std::max(worst, std::abs(trims[k] - kOffsets[k]));
+  bench.expect(worst <= 2, "%s: trims %s after OFFSET, offsets off by up to %d", channel,
+               trim_text(trims).c_str(), worst);
+  bench.expect(bench.read_ok(kRegCalAmpl) & kCalAmplValid, "%s: CAL_AMPL not valid after OFFSET",
+               channel);
+
+  bench.expect(wait_step(bench, regs::kTrack, 40000), "%s: TRACK never entered", channel);
+  bench.run(words_for(bench, 2000));
+
+  // A second run in TRACK after the offsets drift by one LSB
+  for (int k = 0; k < kSubAdc; k += 3) bench.offset[k] += k % 2 ? 1 : -1;
+  bench.write_ok(kRegCalWords, block_words(bench, shift));
+  bench.write_ok(kRegCmd, kCmdCalStart);
+  bench.expect(wait_calibration(bench, 20000), "%s: run in TRACK never ended", channel);
+  read_trims(bench, trims);
+  worst = 0;
+  for (int k = 0; k < kSubAdc; ++k) worst = std::max(worst, std::abs(trims[k] - bench.offset[k]));
+  bench.expect(worst <= 2, "%s: trims %s after the run in TRACK, off by up to %d", channel,
+               trim_text(trims).c_str(), worst);
+  bench.link.measure = true;
+  bench.run(words_for(bench, 2000));
+  const double ser = take_ser(bench);
+  const int code = bench.harness.phase_code();
+  bench.expect(ser < 2e-2, "%s: SER %.2e in TRACK", channel, ser);
+  lq_result("bring-up offsets %s %s: trims %s, code %d (best %d), SER %.2e", config(bench),
+            channel, trim_text(trims).c_str(), code, level.phase_code, ser);
+  bench.expect_exact(static_cast<uint64_t>(3 * block_words(bench, shift)), channel);
+  drain(bench);
+}
+
+LQ_TEST(bringup_offsets_b2b, kBoth | kEarly) { bringup_offsets(bench, "b2b"); }
+LQ_TEST(bringup_offsets_2km, kBoth | kNarrow | kEarly) { bringup_offsets(bench, "2km"); }
+
+// ============================================================================
+// Calibration on PAM4 traffic at the reset CAL_SHIFT
+// ============================================================================
+// One block of 2^14 samples per sub-ADC on the full-swing channel at its best
+// code. Without offsets every trim must stay 0; with -4 to +4 LSB every trim
+// must end within 1 LSB of its offset.
+void calibration_pam4(LqBench& bench, bool offsets, int runs) {
+  for (int run = 0; run < runs; ++run) {
+    const uint32_t seed = 700 + 13 * run;
+    auto local = std::make_unique<LqBench>(seed);
+    start(*local);
+    for (int k = 0; k < kSubAdc; ++k) local->offset[k] = offsets ? kOffsets[(k + run) % kSubAdc] : 0;
+    const channel_model::NoiseLevel& level = open_link(*local, "b2b", 4, 1.0, seed);
+    local->write_ok(regs::kPhaseCode, level.phase_code);
+    const int words = block_words(*local, kCalShiftReset);
+    local->write_ok(kRegCalWords, words);
+    local->run(40);
+    local->write_ok(kRegCmd, kCmdCalStart);
+    bench.expect(wait_calibration(*local, words + 2000), "seed %u: calibration never ended", seed);
+    int trims[kSubAdc];
+    read_trims(*local, trims);
+    int worst = 0;
+    for (int k = 0; k < kSubAdc; ++k) worst = std::max(worst, std::abs(trims[k] - local->offset[k]));
+    bench.expect(offsets ? worst <= 1 : worst == 0, "seed %u: trims %s, off by up to %d", seed,
+                 trim_text(trims).c_str(), worst);
+    const uint32_t ampl = local->read_ok(kRegCalAmpl);
+    lq_result("calibration pam4 %s seed %u, %d words: trims %s, CAL_AMPL %u", config(bench), seed,
+              words, trim_text(trims).c_str(), ampl & kCalAmplMask);
+    local->expect_exact(static_cast<uint64_t>(words), "calibration");
+    drain(*local);
+    fold(bench, *local, "seed " + std::to_string(seed));
+  }
+}
+
+LQ_TEST(calibration_pam4_zero, kBoth | kEarly) { calibration_pam4(bench, false, 8); }
+LQ_TEST(calibration_pam4_offsets, kBoth) { calibration_pam4(bench, true, 4); }
