@@ -428,6 +428,9 @@ Test                                 Variant   Covers
                                                trim 0 on eight seeds
 ``calibration_pam4_offsets``         both      as ``calibration_pam4_zero`` with offsets of -4 to
                                                +4 LSB, every trim within 1 on four seeds
+``los_write_window_end``             both      ``LOS_ON`` and ``LOS_OFF`` written with the last
+                                               word of a window 4 cycles before to 1 cycle after
+                                               the access, ``los`` and interrupts in every cycle
 ===================================  ========  ====================================================
 
 The unit testbenches run the scenarios in the following table, each on a

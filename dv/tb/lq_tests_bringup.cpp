@@ -167,3 +167,49 @@ void calibration_pam4(LqBench& bench, bool offsets, int runs) {
 
 LQ_TEST(calibration_pam4_zero, kBoth | kEarly) { calibration_pam4(bench, false, 8); }
 LQ_TEST(calibration_pam4_offsets, kBoth) { calibration_pam4(bench, true, 4); }
+
+// ============================================================================
+// LOS_ON and LOS_OFF written around a window end
+// ============================================================================
+// Windows of 8 words on continuous traffic. The write lands with the last
+// word of window 4 on the port from 4 cycles before the access to 1 cycle
+// after it. The window uses the new value when its last word is on the port
+// in the access cycle - 2 or later, so los changes 5 cycles after that word,
+// and one window later otherwise.
+LQ_TEST(los_write_window_end, kBoth) {
+  constexpr int kWindow = 8;
+  for (int on = 0; on < 2; ++on) {
+    for (int relative = -4; relative <= 1; ++relative) {
+      LqBench local(800 + 10 * on + relative);
+      start(local);
+      local.write_ok(kRegLosWindow, kWindow);
+      local.write_ok(kRegLosOn, 0);
+      local.write_ok(kRegLosOff, on ? 1 : 0xFFFFFF);
+      local.write_ok(kRegIrqEnable, (1u << kIrqLosSet) | (1u << kIrqLosClear));
+      std::vector<uint8_t> los;
+      const uint64_t first = local.cycle();
+      local.observer = [&](const LqPortCycle& port) { los.push_back(port.los); };
+      local.signal = LqSignal::kPam4;
+      local.traffic = true;
+
+      // Window 4 ends with word 31; los falls in window 0 for the LOS_ON case
+      const uint64_t last = first + 4 * kWindow - 1;
+      const uint64_t access = last - relative;
+      local.run_until(access - 1);
+      local.write_ok(on ? kRegLosOn : kRegLosOff, on ? 0xFFFFFF : 1);
+      local.run_until(last + kWindow + 12);
+      const bool applies = relative >= -2;
+      const uint64_t change = last + 5 + (applies ? 0 : kWindow);
+      const bool before = los[change - 1 - first];
+      const bool after = los[change - first];
+      const bool expected_before = !on;
+      bench.expect(before == expected_before && after != expected_before,
+                   "%s written with the window's last word at access %+d: los %d in cycle %llu "
+                   "and %d after it",
+                   on ? "LOS_ON" : "LOS_OFF", relative, before,
+                   static_cast<unsigned long long>(change - 1), after);
+      drain(local);
+      fold(bench, local, std::string(on ? "LOS_ON" : "LOS_OFF") + " at " + std::to_string(relative));
+    }
+  }
+}
