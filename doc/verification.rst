@@ -431,6 +431,10 @@ Test                                 Variant   Covers
 ``los_write_window_end``             both      ``LOS_ON`` and ``LOS_OFF`` written with the last
                                                word of a window 4 cycles before to 1 cycle after
                                                the access, ``los`` and interrupts in every cycle
+``cal_ampl_seed``                    both      ``CAL_AMPL`` against the stream, ``LEVELs`` seeded
+                                               from the last value of the run, no seed with
+                                               ``SEED`` 0, run_a 1 or 1,000 words, ``SHADOW_T0``
+                                               written in the seed cycle
 ===================================  ========  ====================================================
 
 The unit testbenches run the scenarios in the following table, each on a

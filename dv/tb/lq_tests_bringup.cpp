@@ -213,3 +213,140 @@ LQ_TEST(los_write_window_end, kBoth) {
     }
   }
 }
+
+// ============================================================================
+// Amplitude and seed
+// ============================================================================
+// PAM4 words whose swing doubles after the first 1,024 words of the run. The
+// amplitude is computed here from the raw stream, because the trims stay 0 at
+// CAL_SHIFT 14, and the seed must follow the second value.
+struct SeedRun {
+  uint32_t ampl = 0;         // CAL_AMPL read after the run
+  int expected_ampl = 0;     // from the stream
+  int levels[kLevels] = {};  // LEVELs read after the seed cycle
+  int level_at_seed = 0;     // LEVEL0 read in the seed cycle
+  int shadow_t[kThr] = {};   // SHADOW_Tj after the first adaptation commit
+  bool passed = true;
+  std::vector<std::string> lines;
+};
+
+SeedRun seed_run(uint32_t seed, uint32_t adapt_ctrl, int words, bool shadow_write) {
+  SeedRun result;
+  LqBench local(seed);
+  start(local);
+  local.write_ok(kRegCalWords, words);
+  local.write_ok(regs::kAdaptCtrl, adapt_ctrl);
+  static const int kLevelsRaw[4] = {-12, -4, 4, 12};
+  uint64_t word = 0;
+  std::vector<uint64_t> magnitude;
+  local.custom = [&](std::vector<int>& samples) {
+    const int scale = word < kCalAmplWords ? 1 : 2;
+    uint64_t sum = 0;
+    for (int n = 0; n < local.lanes; ++n) {
+      samples[n] = scale * kLevelsRaw[local.random_int(0, 3)] + local.random_int(-2, 2);
+      if (n < kCalAmplLanes) sum += static_cast<uint64_t>(std::abs(samples[n]));
+    }
+    magnitude.push_back(sum);
+    ++word;
+  };
+
+  // No words in the three cycles before the start, then continuous traffic
+  local.run(6);
+  local.write_ok(kRegCmd, kCmdCalStart);
+  const uint64_t access = local.harness.last_access_cycle();
+  local.traffic = true;
+  const uint64_t last = access + static_cast<uint64_t>(words);
+  const uint64_t seed_cycle = last + 5;
+  if (shadow_write) {
+    local.run_until(seed_cycle - 1);
+    local.write_ok(kRegShadowT0, 77);
+  } else {
+    local.run_until(seed_cycle - 1);
+    result.level_at_seed = read_signed(local, regs::kLevel0, 10);
+  }
+  local.traffic = false;
+  local.run(10);
+  result.ampl = local.read_ok(kRegCalAmpl);
+  read_levels(local, result.levels);
+
+  const int blocks = words / kCalAmplWords;
+  if (blocks > 0) {
+    uint64_t sum = 0;
+    for (int w = (blocks - 1) * kCalAmplWords; w < blocks * kCalAmplWords; ++w) sum += magnitude[w];
+    result.expected_ampl = static_cast<int>((sum + 2048) >> 12);
+  }
+
+  // Adaptation commits the seeded thresholds to the shadow set. Traffic stops
+  // after the first commit, so the thresholds move by less than one LSB.
+  local.write_ok(regs::kAdaptCtrl, regs::kAdaptRun | regs::kAdaptLevel);
+  local.traffic = true;
+  for (int poll = 0; poll < 100 && local.read_ok(kRegCommitCount) == 0; ++poll) local.run(1);
+  local.traffic = false;
+  local.run(20);
+  for (int j = 0; j < kThr; ++j) result.shadow_t[j] = read_signed(local, kRegShadowT0 + 4 * j, 10);
+  drain(local);
+  result.passed = local.passed();
+  local.summary(result.lines);
+  return result;
+}
+
+LQ_TEST(cal_ampl_seed, kBoth) {
+  auto check_run = [&](const char* what, const SeedRun& run) {
+    bench.expect(run.passed, "%s: %s", what, run.lines.empty() ? "" : run.lines.front().c_str());
+  };
+  const int words = 2 * kCalAmplWords;
+
+  // Seed with the reset ADAPT_CTRL, from the second amplitude of the run
+  SeedRun seeded = seed_run(901, regs::kAdaptCtrlReset, words, false);
+  check_run("seed", seeded);
+  const int a = seeded.expected_ampl;
+  bench.expect(seeded.ampl == (static_cast<uint32_t>(a) | kCalAmplValid),
+               "CAL_AMPL 0x%X, expected AMPL %d with VALID", seeded.ampl, a);
+  const int expected[kLevels] = {sat10(-3 * a), sat10(-a), a, sat10(3 * a)};
+  bench.expect(std::equal(expected, expected + kLevels, seeded.levels),
+               "seeded LEVELs %d %d %d %d, expected %d %d %d %d", seeded.levels[0],
+               seeded.levels[1], seeded.levels[2], seeded.levels[3], expected[0], expected[1],
+               expected[2], expected[3]);
+  bench.expect(seeded.level_at_seed == regs::kLevelInitReset[0],
+               "LEVEL0 %d in the seed cycle, expected the cold %d", seeded.level_at_seed,
+               regs::kLevelInitReset[0]);
+  bench.expect(std::abs(seeded.shadow_t[0] - sat10(-2 * a)) <= 1 &&
+                   std::abs(seeded.shadow_t[2] - sat10(2 * a)) <= 1,
+               "committed thresholds %d %d %d, seeded %d 0 %d", seeded.shadow_t[0],
+               seeded.shadow_t[1], seeded.shadow_t[2], sat10(-2 * a), sat10(2 * a));
+  lq_result("seed %s: CAL_AMPL %d, LEVELs %d %d %d %d", config(bench), a, seeded.levels[0],
+            seeded.levels[1], seeded.levels[2], seeded.levels[3]);
+
+  // No seed: SEED at 0, run_a at 1, or a run of fewer than 1,024 words
+  const struct {
+    const char* name;
+    uint32_t adapt_ctrl;
+    int words;
+  } cases[3] = {
+      {"SEED 0", regs::kAdaptCtrlReset & ~regs::kAdaptSeed, words},
+      {"run_a 1", regs::kAdaptCtrlReset | regs::kAdaptRun | regs::kAdaptFreeze, words},
+      {"1,000 words", regs::kAdaptCtrlReset, 1000},
+  };
+  for (const auto& entry : cases) {
+    SeedRun run = seed_run(902, entry.adapt_ctrl, entry.words, false);
+    check_run(entry.name, run);
+    bench.expect(std::equal(regs::kLevelInitReset, regs::kLevelInitReset + kLevels, run.levels),
+                 "%s: LEVELs %d %d %d %d, expected the cold values", entry.name, run.levels[0],
+                 run.levels[1], run.levels[2], run.levels[3]);
+    const uint32_t ampl = entry.words < kCalAmplWords
+                              ? 0u
+                              : static_cast<uint32_t>(run.expected_ampl) | kCalAmplValid;
+    bench.expect(run.ampl == ampl, "%s: CAL_AMPL 0x%X, expected 0x%X", entry.name, run.ampl, ampl);
+  }
+
+  // A SHADOW_T0 write in the seed cycle wins for its own accumulator only
+  SeedRun written = seed_run(903, regs::kAdaptCtrlReset, words, true);
+  check_run("SHADOW_T0 write in the seed cycle", written);
+  const int b = written.expected_ampl;
+  bench.expect(std::abs(written.shadow_t[0] - 77) <= 1 &&
+                   std::abs(written.shadow_t[2] - sat10(2 * b)) <= 1 &&
+                   written.levels[0] == sat10(-3 * b),
+               "write in the seed cycle: thresholds %d %d %d, LEVEL0 %d, expected 77 0 %d and %d",
+               written.shadow_t[0], written.shadow_t[1], written.shadow_t[2], written.levels[0],
+               sat10(2 * b), sat10(-3 * b));
+}
