@@ -435,6 +435,12 @@ Test                                 Variant   Covers
                                                from the last value of the run, no seed with
                                                ``SEED`` 0, run_a 1 or 1,000 words, ``SHADOW_T0``
                                                written in the seed cycle
+``timing_bias_lock``                 20        lock code with ``TIMING_BIAS`` -150 against 0 on
+                                               b2b, and scaled by ``CAL_AMPL`` on 2 km, shift
+                                               between B_e / 66 and B_e / 25 codes
+``timing_bias_rail_hold``            both      a bias that puts the lock point beyond the low rail,
+                                               ``RAIL_LOW``, ``PHASE_RAIL``, ``HOLD`` with a code
+                                               write, return after the bias is cleared
 ===================================  ========  ====================================================
 
 The unit testbenches run the scenarios in the following table, each on a

@@ -350,3 +350,103 @@ LQ_TEST(cal_ampl_seed, kBoth) {
                written.shadow_t[0], written.shadow_t[1], written.shadow_t[2], written.levels[0],
                sat10(2 * b), sat10(-3 * b));
 }
+
+// ============================================================================
+// Timing bias
+// ============================================================================
+namespace {
+
+// Lock code of the last quarter of an acquisition with the given bias
+int bias_lock(LqBench& bench, const char* channel, int bias, bool measure_ampl, uint32_t* ampl) {
+  LqBench local(930);
+  start(local);
+  open_link(local, channel, 4, 1.0, 31);
+  if (measure_ampl) {
+    local.write_ok(kRegCalWords, kCalAmplWords);
+    local.write_ok(kRegCmd, kCmdCalStart);
+    wait_calibration(local, 4000);
+  }
+  if (ampl) *ampl = local.read_ok(kRegCalAmpl);
+  local.write_ok(regs::kTimingBias, static_cast<uint32_t>(bias) & 0xFFF);
+  local.write_ok(regs::kAdaptCtrl, regs::kAdaptRun | regs::kAdaptLevel);
+  local.write_ok(regs::kTimingCtrl, regs::kTimingRun);
+  local.run(regs::kSeqLenReset[1]);
+  local.write_ok(regs::kAdaptCtrl, regs::kAdaptRun | regs::kAdaptGroups);
+  const int words = words_for(local, 8000);
+  local.run(words * 3 / 4);
+  int64_t sum = 0;
+  for (int w = 0; w < words / 4; ++w) {
+    local.run(1);
+    sum += local.harness.phase_code();
+  }
+  local.expect_exact(static_cast<uint64_t>(words), channel);
+  drain(local);
+  fold(bench, local, std::string(channel) + " bias " + std::to_string(bias));
+  return static_cast<int>((sum + words / 8) / (words / 4));
+}
+
+}  // namespace
+
+// The lock code with a bias against the one without, on two channels. The
+// checker compares the code of every cycle with the model, so the shift is
+// the model's. A negative bias moves the code lower by B_e over a detector
+// gain of 25 to 66 per code, and this one keeps the shift inside the pull-in
+// range of the decisions.
+LQ_TEST(timing_bias_lock, kBoth | kNarrow | kEarly) {
+  const int bias = -150;
+  for (const char* channel : {"b2b", "2km"}) {
+    const bool scaled = std::string(channel) == "2km";
+    uint32_t ampl = 0;
+    const int plain = bias_lock(bench, channel, 0, scaled, nullptr);
+    const int biased = bias_lock(bench, channel, bias, scaled, &ampl);
+    const int effective = scaled && (ampl & kCalAmplValid)
+                              ? LqTiming::scaled_bias(bias, ampl)
+                              : bias;
+    const int shift = biased - plain;
+    bench.expect(shift < 0 && -shift >= -effective / 66 - 1 && -shift <= -effective / 25 + 1,
+                 "%s: bias %d (B_e %d) moved the lock code from %d to %d", channel, bias,
+                 effective, plain, biased);
+    lq_result("timing bias %s %s: B %d, B_e %d, lock code %d without bias, %d with it", config(bench),
+              channel, bias, effective, plain, biased);
+  }
+}
+
+// A bias that puts the lock point beyond the low rail: the code must stop at
+// 0 with RAIL_LOW and PHASE_RAIL, hold with HOLD, accept a code write while
+// held, and come back from the rail once the bias is cleared
+LQ_TEST(timing_bias_rail_hold, kBoth) {
+  start(bench);
+  const channel_model::NoiseLevel& level = open_link(bench, "b2b", 4, 1.0, 32);
+  const int words = words_for(bench, 4000);
+  bench.link.phase_offset = level.phase_code - 16;
+  bench.write_ok(regs::kPhaseCode, 16);
+  bench.write_ok(kRegIrqEnable, 1u << regs::kIrqPhaseRail);
+  bench.write_ok(regs::kTimingBias, 0x800);
+  bench.write_ok(regs::kAdaptCtrl, regs::kAdaptRun | regs::kAdaptLevel);
+  bench.write_ok(regs::kTimingCtrl, regs::kTimingRun);
+  bench.run(words);
+  bench.expect(bench.harness.phase_code() == 0, "code %d with TIMING_BIAS -2048, not at the rail",
+               bench.harness.phase_code());
+  bench.expect(bench.read_ok(regs::kTimingStatus) == regs::kRailLow, "RAIL_LOW not set");
+  bench.expect(bench.read_ok(kRegIrqStatus) & (1u << regs::kIrqPhaseRail), "PHASE_RAIL not set");
+  const int integral = read_signed(bench, regs::kTimingInteg, 32);
+
+  // Held: the code stays where it was written
+  bench.write_ok(regs::kTimingCtrl, regs::kTimingRun | regs::kTimingHold);
+  bench.write_ok(regs::kPhaseCode, 40);
+  bench.run(words / 4);
+  bench.expect(bench.harness.phase_code() == 40, "code %d while held at 40",
+               bench.harness.phase_code());
+
+  // Bias cleared: from 4 codes below the lock point, inside the pull-in range
+  bench.write_ok(regs::kTimingBias, 0);
+  bench.write_ok(regs::kPhaseCode, 12);
+  bench.write_ok(regs::kTimingCtrl, regs::kTimingRun);
+  bench.run(words);
+  const int code = bench.harness.phase_code();
+  bench.expect(std::abs(code - 16) <= 8, "code %d after the bias was cleared, lock point 16", code);
+  lq_result("timing bias rail %s: integral %d at the rail, code %d after the bias was cleared",
+            config(bench), integral, code);
+  bench.expect_exact(static_cast<uint64_t>(words) * 2, "bias rail");
+  drain(bench);
+}
