@@ -441,6 +441,8 @@ Test                                 Variant   Covers
 ``timing_bias_rail_hold``            both      a bias that puts the lock point beyond the low rail,
                                                ``RAIL_LOW``, ``PHASE_RAIL``, ``HOLD`` with a code
                                                write, return after the bias is cleared
+``seq_h1_in_ffe``                    DFE       ``SHADOW_H1`` moving and ``UPDATE_COUNT`` rising in
+                                               the FFE step
 ===================================  ========  ====================================================
 
 The unit testbenches run the scenarios in the following table, each on a

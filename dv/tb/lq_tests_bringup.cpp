@@ -450,3 +450,34 @@ LQ_TEST(timing_bias_rail_hold, kBoth) {
   bench.expect_exact(static_cast<uint64_t>(words) * 2, "bias rail");
   drain(bench);
 }
+
+// ============================================================================
+// h1 in the FFE step
+// ============================================================================
+// h1 adapts from the FFE step on, so SHADOW_H1 must move before DFE is
+// entered, with UPDATE_COUNT rising
+LQ_TEST(seq_h1_in_ffe, kDfe) {
+  start(bench);
+  open_link(bench, "2km", 4, 1.0, 41);
+  bench.write_ok(regs::kSeqCtrl, regs::kSeqEn);
+  bench.write_ok(kRegCmd, regs::kCmdSeqStart);
+  bench.expect(wait_step(bench, regs::kFfe, 20000), "FFE step never entered");
+  int moved = 0;
+  uint32_t updates = bench.read_ok(regs::kUpdateCount);
+  int reads = 0;
+  int h1 = 0;
+  while (static_cast<int>(bench.read_ok(regs::kSeqState) & 7) == regs::kFfe && reads < 200) {
+    h1 = read_signed(bench, kRegShadowH1, 9);
+    if (h1 != 0) ++moved;
+    const uint32_t now = bench.read_ok(regs::kUpdateCount);
+    bench.expect(now >= updates, "UPDATE_COUNT fell from %u to %u", updates, now);
+    updates = now;
+    bench.run(40);
+    ++reads;
+  }
+  bench.expect(moved > 0, "SHADOW_H1 stayed 0 through %d reads in the FFE step", reads);
+  lq_result("h1 in the FFE step %s: SHADOW_H1 %d after %d reads, %u updates", config(bench), h1,
+            reads, updates);
+  bench.expect_exact(1000, "h1 in FFE");
+  drain(bench);
+}
