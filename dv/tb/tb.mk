@@ -26,15 +26,30 @@ TB_TESTS    := lq_main lq_bench lq_checker lq_tests_datapath lq_tests_control lq
                lq_tests_adapt lq_tests_timing lq_tests_monitor lq_tests_seq lq_tests_bringup
 TB_MODEL    := $(basename $(notdir $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))))
 TB_CHANNEL  := lq_channel
-TB_LIBS     := $(TB_TESTS) $(TB_MODEL) $(TB_CHANNEL)
+TB_COMMON   := $(addprefix $(TB_DIR)/common/,$(addsuffix .o,$(TB_MODEL) $(TB_CHANNEL)))
 TB_HEADERS  := $(wildcard $(TB_SRC)/*.h dv/model/*.h) dv/channel/lq_channel.h
 TB_RTL      := $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv) rtl/lq_sva.f
 
 .PHONY: tb_build tb_test tb_model_test
 
 # ----------------------------------------------------------------------------
+# Model and channel objects, shared by every configuration
+# ----------------------------------------------------------------------------
+$(TB_DIR)/common/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
+	@mkdir -p $(TB_DIR)/common
+	$(TB_CXX) $(TB_CXXFLAGS) -c $< -o $@
+
+$(TB_DIR)/common/%.o: dv/channel/%.cpp dv/channel/lq_channel.h
+	@mkdir -p $(TB_DIR)/common
+	$(TB_CXX) $(TB_CXXFLAGS) -O2 -c $< -o $@
+
+# ----------------------------------------------------------------------------
 # One configuration: name, top, lanes, DFE, extra Verilator flags and defines
 # ----------------------------------------------------------------------------
+# The harness objects see the model only through Vtop.h. Each object keeps a
+# copy of the Vtop.h it was compiled against, and when only the model has
+# changed and Vtop.h is the same, the object is touched instead of compiled.
+# An RTL change that keeps the ports therefore does not recompile the harness.
 define TB_CONFIG_RULE
 $(TB_DIR)/$(1)/Vtop.mk: $(TB_RTL) rtl/$(2).f
 	@mkdir -p $(TB_DIR)/$(1)
@@ -46,18 +61,17 @@ $(TB_DIR)/$(1)/libVtop.a: $(TB_DIR)/$(1)/Vtop.mk
 	  > $(TB_DIR)/$(1)/compile.log 2>&1 || (tail -n 20 $(TB_DIR)/$(1)/compile.log; exit 1)
 
 $(TB_DIR)/$(1)/%.o: $(TB_SRC)/%.cpp $(TB_HEADERS) $(TB_DIR)/$(1)/Vtop.mk
-	$(TB_CXX) $(TB_CXXFLAGS) $(6) -I$(TB_DIR)/$(1) -DLQ_LANES=$(3) -DLQ_DFE=$(4) -c $$< -o $$@
+	@if [ -z "$$(filter-out %/Vtop.mk,$$?)" ] && cmp -s $(TB_DIR)/$(1)/Vtop.h $$@.ports; then \
+	  touch $$@; \
+	else \
+	  echo "$(TB_CXX) -c $$< -o $$@"; \
+	  $(TB_CXX) $(TB_CXXFLAGS) $(6) -I$(TB_DIR)/$(1) -DLQ_LANES=$(3) -DLQ_DFE=$(4) -c $$< -o $$@ && \
+	  cp $(TB_DIR)/$(1)/Vtop.h $$@.ports; \
+	fi
 
-$(TB_DIR)/$(1)/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
-	@mkdir -p $(TB_DIR)/$(1)
-	$(TB_CXX) $(TB_CXXFLAGS) -c $$< -o $$@
-
-$(TB_DIR)/$(1)/%.o: dv/channel/%.cpp dv/channel/lq_channel.h
-	@mkdir -p $(TB_DIR)/$(1)
-	$(TB_CXX) $(TB_CXXFLAGS) -O2 -c $$< -o $$@
-
-$(TB_DIR)/$(1)/lq_tb: $(addprefix $(TB_DIR)/$(1)/,$(addsuffix .o,$(TB_LIBS))) $(TB_DIR)/$(1)/libVtop.a
-	$(TB_CXX) -o $$@ $(addprefix $(TB_DIR)/$(1)/,$(addsuffix .o,$(TB_LIBS))) \
+$(TB_DIR)/$(1)/lq_tb: $(addprefix $(TB_DIR)/$(1)/,$(addsuffix .o,$(TB_TESTS))) $(TB_COMMON) \
+    $(TB_DIR)/$(1)/libVtop.a
+	$(TB_CXX) -o $$@ $(addprefix $(TB_DIR)/$(1)/,$(addsuffix .o,$(TB_TESTS))) $(TB_COMMON) \
 	  $(TB_DIR)/$(1)/libVtop.a $(TB_DIR)/$(1)/libverilated.a -pthread
 endef
 
