@@ -48,6 +48,7 @@ coverage:
 	  infos="$$infos $$config=$(COV_DIR)/$$config.info"; \
 	done; \
 	python3 dv/coverage/coverage_summary.py --exclude dv/coverage/exclusions.tsv \
+	  --tests dv/coverage/cover_tests.tsv \
 	  --limit $(COV_LIMIT) --data $(COV_DIR) --report $(COV_DIR)/report.txt \
 	  --configs "$(COV_CONFIGS)" $$infos || status=1; \
 	exit $$status

@@ -4,8 +4,9 @@
 # ============================================================================
 """Line and branch coverage of the RTL files from the lcov data of each
 variant and of both merged, and the cover points from the coverage data of
-every test. Exits 1 below the limit, when a cover point is missed, or when
-the data, the exclusion table or a source file cannot be read."""
+every test. Exits 1 below the limit, when a cover point is missed or its
+named test does not reach it, or when the data, a table or a source file
+cannot be read."""
 
 import argparse
 import re
@@ -33,33 +34,54 @@ def text_lines(text, wanted):
             if line.strip() == wanted}
 
 
-# Each row names a file, a scope and a reason. The scope is a constant
-# function ("function NAME") or one source line given by its text
-# ("line TEXT"), so a row follows its line when the file changes.
-def read_exclusions(path, root):
-    excluded = {}
-    for number, row in enumerate(Path(path).read_text().splitlines(), start=1):
-        if not row.strip() or row.startswith("#"):
-            continue
-        fields = row.split("\t")
-        if len(fields) != 3 or not fields[2].strip():
-            raise ValueError(f"{path}:{number}: want file, scope and reason")
-        source, scope, _ = fields
-        text = (root / source).read_text()
-        kind, _, argument = scope.partition(" ")
-        if kind == "function":
-            found = function_lines(text, argument.strip())
-        elif kind == "line":
-            found = text_lines(text, argument.strip())
-            if len(found) > 1:
-                raise ValueError(f"{path}:{number}: line text found {len(found)} times in {source}")
-        else:
-            raise ValueError(f"{path}:{number}: unknown scope '{scope}'")
-        if not found:
-            raise ValueError(f"{path}:{number}: '{scope}' not found in {source}")
-        for line in found:
-            excluded[(source, line)] = number
-    return excluded
+# Each row names a file, the variant it holds for (both, ffe or dfe), a
+# scope and a reason. The scope is a constant function ("function NAME"),
+# one source line given by its text ("line TEXT"), or one arm of the
+# branches on such a line ("branch ARM TEXT"), so a row follows its line
+# when the file changes.
+class Exclusions:
+    def __init__(self, path, root):
+        self.rows = []
+        for number, row in enumerate(Path(path).read_text().splitlines(), start=1):
+            if not row.strip() or row.startswith("#"):
+                continue
+            fields = row.split("\t")
+            if len(fields) != 4 or not fields[3].strip():
+                raise ValueError(f"{path}:{number}: want file, variant, scope and reason")
+            source, variant, scope, _ = fields
+            if variant not in ("both", "ffe", "dfe"):
+                raise ValueError(f"{path}:{number}: unknown variant '{variant}'")
+            text = (root / source).read_text()
+            kind, _, argument = scope.partition(" ")
+            arm = None
+            if kind == "function":
+                found = function_lines(text, argument.strip())
+            elif kind in ("line", "branch"):
+                if kind == "branch":
+                    arm, _, argument = argument.partition(" ")
+                found = text_lines(text, argument.strip())
+                if len(found) > 1:
+                    raise ValueError(f"{path}:{number}: line text found {len(found)} times "
+                                     f"in {source}")
+            else:
+                raise ValueError(f"{path}:{number}: unknown scope '{scope}'")
+            if not found:
+                raise ValueError(f"{path}:{number}: '{scope}' not found in {source}")
+            self.rows.append((number, variant, source, found, arm))
+
+    # Rows of one variant: whole lines, and single arms keyed by line
+    def select(self, config):
+        lines = {}
+        arms = {}
+        for number, variant, source, found, arm in self.rows:
+            if variant != "both" and variant not in config:
+                continue
+            for line in found:
+                if arm is None:
+                    lines[(source, line)] = number
+                else:
+                    arms[(source, line, arm)] = number
+        return lines, arms
 
 
 # ----------------------------------------------------------------------------
@@ -88,13 +110,20 @@ def code_summary(label, lines, branches, excluded, limit, report, problems):
         print(f"FAIL coverage {label}: no RTL lines")
         return 1
 
-    # An excluded line that runs is not unreachable, so its row is wrong
+    # An excluded line or arm that runs is not unreachable, so its row is wrong
+    whole, arms = excluded
     for key, hits in lines.items():
-        if key in excluded and hits > 0:
-            problems.add(f"exclusion row {excluded[key]} covers {key[0]}:{key[1]}, "
-                         f"which ran {hits} times")
-    lines = {key: hits for key, hits in lines.items() if key not in excluded}
-    branches = {key: hits for key, hits in branches.items() if key[:2] not in excluded}
+        if key in whole and hits > 0:
+            problems.add(f"exclusion row {whole[key]} covers {key[0]}:{key[1]}, "
+                         f"which ran {hits} times in {label}")
+    for key, hits in branches.items():
+        arm = (key[0], key[1], key[3])
+        if arm in arms and hits > 0:
+            problems.add(f"exclusion row {arms[arm]} covers {key[0]}:{key[1]} {key[3]}, "
+                         f"which ran {hits} times in {label}")
+    lines = {key: hits for key, hits in lines.items() if key not in whole}
+    branches = {key: hits for key, hits in branches.items()
+                if key[:2] not in whole and (key[0], key[1], key[3]) not in arms}
 
     status = 0
     for name, points in (("line", lines), ("branch", branches)):
@@ -138,13 +167,28 @@ def read_points(path):
     return points
 
 
-def cover_summary(data, configs, report):
+def read_named_tests(path):
+    named = {}
+    for number, row in enumerate(Path(path).read_text().splitlines(), start=1):
+        if not row.strip() or row.startswith("#"):
+            continue
+        fields = row.split("\t")
+        if len(fields) != 2:
+            raise ValueError(f"{path}:{number}: want cover point and test")
+        named[fields[0]] = fields[1].strip()
+    return named
+
+
+def cover_summary(data, configs, named, report):
     hits = {}
     tests = {}
+    ran = {}
     for config in configs:
         hits[config] = defaultdict(int)
         tests[config] = defaultdict(set)
+        ran[config] = set()
         for path in sorted((data / config / "data").glob("*/*.dat")):
+            ran[config].add(path.parent.name)
             for name, count in read_points(path):
                 hits[config][name] += count
                 if count:
@@ -167,6 +211,23 @@ def cover_summary(data, configs, report):
     status |= verdict == "FAIL"
     print(f"{verdict} cover points merged {merged} of {len(names)}")
 
+    # The test written for a point must reach it wherever both exist
+    if not names:
+        return 1
+    for name in names:
+        if name not in named:
+            print(f"FAIL cover points: no test named for {name}")
+            status = 1
+    for name, test in sorted(named.items()):
+        if name not in names:
+            print(f"FAIL cover points: {name} of the test table is not in the data")
+            status = 1
+            continue
+        for config in configs:
+            if name in hits[config] and test in ran[config] and test not in tests[config][name]:
+                print(f"FAIL cover points {config}: {test} does not reach {name}")
+                status = 1
+
     report.append("# cover points: hits and tests per variant")
     for name in names:
         for config in configs:
@@ -186,11 +247,12 @@ def main():
     parser.add_argument("--limit", type=float, default=90.0)
     parser.add_argument("--data", required=True, help="folder with data/<test>/*.dat per variant")
     parser.add_argument("--configs", required=True, help="variants whose cover points count")
+    parser.add_argument("--tests", required=True, help="table of cover points and their tests")
     parser.add_argument("--report", required=True)
     parser.add_argument("--root", default=".", help="checkout that holds the RTL")
     args = parser.parse_args()
 
-    excluded = read_exclusions(args.exclude, Path(args.root))
+    exclusions = Exclusions(args.exclude, Path(args.root))
     configs = args.configs.split()
     report = []
     problems = set()
@@ -211,10 +273,13 @@ def main():
             merged_lines[key] += hits
         for key, hits in branches.items():
             merged_branches[key] += hits
-        status |= code_summary(config, lines, branches, excluded, args.limit, report, problems)
-    if len(infos) == len(configs):
-        status |= code_summary("merged", merged_lines, merged_branches, excluded, args.limit,
+        status |= code_summary(config, lines, branches, exclusions.select(config), args.limit,
                                report, problems)
+
+    # Only rows for both variants apply to the union
+    if len(infos) == len(configs):
+        status |= code_summary("merged", merged_lines, merged_branches,
+                               exclusions.select("merged"), args.limit, report, problems)
     else:
         print("FAIL coverage merged: a variant has no lcov data")
         status = 1
@@ -223,7 +288,7 @@ def main():
         print(f"FAIL coverage exclusions: {problem}")
         status = 1
 
-    status |= cover_summary(Path(args.data), configs, report)
+    status |= cover_summary(Path(args.data), configs, read_named_tests(args.tests), report)
 
     Path(args.report).write_text("\n".join(report) + "\n")
     return status

@@ -182,6 +182,7 @@ module lq_coef_cover (
 
   logic        los_last;
   logic        applied;
+  logic        applied_last_word;
   logic        evaluated;
   logic [14:0] below;
   logic [14:0] equal;
@@ -189,10 +190,12 @@ module lq_coef_cover (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed    <= 1'b1;
-      los_last <= 1'b0;
+      armed             <= 1'b1;
+      los_last          <= 1'b0;
+      applied_last_word <= 1'b0;
     end else begin
       los_last <= ing_los;
+      if (ing_valid_i1) applied_last_word <= applied;
     end
   end
 
@@ -216,8 +219,9 @@ module lq_coef_cover (
   c_commit_next_word :
   cover property (@(posedge clk) disable iff (!rst_n || !armed) reg_commit ##1 applied);
 
+  // Valid gaps may lie between the two words
   c_commit_consecutive_words :
-  cover property (@(posedge clk) disable iff (!rst_n || !armed) applied ##1 applied);
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) applied && applied_last_word);
 
   c_tag_wrap :
   cover property (@(posedge clk) disable iff (!rst_n || !armed) coef_tag == 2'd3 ##1 coef_tag == 2'd0);
