@@ -88,10 +88,10 @@ module lq_adapt_commit (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adp_interval <= {LQ_INTVL_W{1'b0}};
-    end else if (!ctl_run_a) begin
+    end else if (!ctl_run_a || !adp_intvl_on) begin
       adp_interval <= {LQ_INTVL_W{1'b0}};
     end else if (adp_apply_e2) begin
-      if (!adp_intvl_on || adp_reach_e2) begin
+      if (adp_reach_e2) begin
         adp_interval <= {LQ_INTVL_W{1'b0}};
       end else begin
         adp_interval <= adp_interval_next[LQ_INTVL_W-1:0];

@@ -234,7 +234,7 @@ void LqAdapt::clock(const In& in, bool accept) {
       interval_ = 0;
     }
   }
-  if (!in.ctl.run_a) interval_ = 0;
+  if (!in.ctl.run_a || in.cfg.commit_intvl == 0) interval_ = 0;
 
   // Shadow write and commit of this cycle
   while (!shadow_writes_.empty() && shadow_writes_.front().cycle <= cycle_) shadow_writes_.pop_front();
