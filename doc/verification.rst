@@ -203,10 +203,10 @@ applied after a dropped one, a request accepted as the pending commit is
 applied, a request dropped behind a pending commit and a shadow write
 stopped by a halt.
 
-The commits task fails on the current RTL. When ``COMMIT_INTVL`` is written
-0 while the interval counter is not 0, the counter keeps its value until the
-next applied token instead of being held at 0. A later non-zero interval
-then ends early (one token instead of two in the trace of the proof).
+The commits task found that a ``COMMIT_INTVL`` written 0 while the interval
+counter was not 0 left the count in place until the next applied token, so a
+later non-zero interval ended early. The counter is now held at 0 in every
+cycle with ``COMMIT_INTVL`` at 0, and the task passes.
 
 The sequencer proof (``dv/formal/seq``) drives ``lq_seq`` with free controls
 and a calibration model in which a run started in cycle c is busy from
