@@ -498,6 +498,9 @@ LQ_TEST(serial_invariant, kBoth) {
     serial.h1 = bench.random_int(-40, 40);
     bench.write_shadow_h1(serial.h1);
   }
+
+  // Gating is on after reset and would zero a tap below GATE_THRESH
+  bench.write_ok(kRegGateCtrl, 0);
   bench.commit();
   bench.run(4);
 
