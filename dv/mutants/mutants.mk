@@ -9,7 +9,7 @@ MUTANT_FILES ?= $(sort $(wildcard rtl/lq_*.v))
 
 .PHONY: mutants_draw
 .PHONY: mut_ffe_build mut_ffe mut_dfe_build mut_dfe
-.PHONY: mut_top_ffe_build mut_top_ffe mut_top_build mut_top
+.PHONY: mut_top_ffe_build mut_top_ffe mut_top_dfe_build mut_top_dfe mut_top_build mut_top
 
 # Appends rows only; rows already drawn stay
 mutants_draw:
@@ -30,6 +30,10 @@ mut_top_ffe_build:
 	@$(MAKE) --no-print-directory tb_build TB_CONFIGS=ffe20
 mut_top_ffe:
 	@$(MAKE) --no-print-directory tb_test TB_CONFIGS=ffe20 TB_SEEDS=1 TB_RUN_ARGS=--stop-on-fail
+mut_top_dfe_build:
+	@$(MAKE) --no-print-directory tb_build TB_CONFIGS=dfe20
+mut_top_dfe:
+	@$(MAKE) --no-print-directory tb_test TB_CONFIGS=dfe20 TB_SEEDS=1 TB_RUN_ARGS=--stop-on-fail
 mut_top_build:
 	@$(MAKE) --no-print-directory tb_build TB_CONFIGS="ffe20 dfe20"
 mut_top:

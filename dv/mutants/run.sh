@@ -6,11 +6,36 @@ set -u
 root=$(pwd)
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
-work=$root/${BUILD:-build}/mutants
+build=$root/${BUILD:-build}
+work=$build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$work"
 
 [ -f "$table" ] || { echo "FAIL mutants: no table $table"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Unmutated top-level build
+# ----------------------------------------------------------------------------
+# Every mutant copies the objects that no RTL line can change from here: the
+# model and its self-check, the channel, the harness and the Verilator
+# runtime. A failed build only means that each mutant builds them itself.
+make -C "$root" --no-print-directory -j"$jobs" BUILD="${BUILD:-build}" tb_build \
+  "${BUILD:-build}/tb/model/lq_model_test" TB_CONFIGS="ffe20 dfe20" >"$work/base.log" 2>&1 || true
+
+seed_build() {
+  local dir=$1 base=$build/tb config
+  [ -d "$base/common" ] || return 0
+  mkdir -p "$dir/build/tb"
+  cp -pr "$base/common" "$dir/build/tb/"
+  [ -d "$base/model" ] && cp -pr "$base/model" "$dir/build/tb/"
+  for config in ffe20 dfe20; do
+    [ -f "$base/$config/lq_main.o.ports" ] || continue
+    mkdir -p "$dir/build/tb/$config"
+    cp -p "$base/$config"/lq_*.o "$base/$config"/lq_*.o.ports "$base/$config"/verilated*.o \
+      "$base/$config"/verilated*.d "$base/$config"/libverilated.a "$dir/build/tb/$config/" 2>/dev/null
+  done
+  return 0
+}
 
 # ----------------------------------------------------------------------------
 # One mutant
@@ -26,24 +51,34 @@ run_one() {
     echo "FAIL mutant $id: line $file:$line no longer holds the drawn text"
     return
   fi
+  seed_build "$dir"
 
-  if ! make -C "$dir" BUILD=build "${test}_build" >"$log" 2>&1; then
-    echo "FAIL mutant $id: does not build (see $log)"
-    return
-  fi
-  if make -C "$dir" BUILD=build "$test" >>"$log" 2>&1; then
-    if grep -q "^$id	" "$waivers" 2>/dev/null; then
-      echo "PASS mutant $id survived $test, waived"
-    else
-      echo "FAIL mutant $id survived $test"
+  # The top-level test runs one variant at a time, so that a mutant killed by
+  # the first never builds the second
+  local stages=$test stage
+  [ "$test" = mut_top ] && stages="mut_top_ffe mut_top_dfe"
+  : >"$log"
+  for stage in $stages; do
+    if ! make -C "$dir" BUILD=build "${stage}_build" >>"$log" 2>&1; then
+      echo "FAIL mutant $id: does not build (see $log)"
+      return
     fi
+    if ! make -C "$dir" BUILD=build "$stage" >>"$log" 2>&1; then
+      echo "PASS mutant $id killed by $test"
+      rm -rf "$dir"
+      return
+    fi
+  done
+
+  if grep -q "^$id	" "$waivers" 2>/dev/null; then
+    echo "PASS mutant $id survived $test, waived"
   else
-    echo "PASS mutant $id killed by $test"
+    echo "FAIL mutant $id survived $test"
   fi
   rm -rf "$dir"
 }
-export -f run_one
-export root work waivers
+export -f run_one seed_build
+export root build work waivers
 
 # ----------------------------------------------------------------------------
 # All rows
