@@ -9,7 +9,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab synth formal channels mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab synth pnr formal channels mutants clean
 
 all: lint test elab
 
@@ -60,6 +60,9 @@ elab: tool-elab
 # Full size by default; SYNTH_LANES=20 gives the reduced size
 synth: tool-synth
 
+# Layout, equivalence and netlist tests at 20 lanes, outside the per-landing CI
+pnr: tool-pnr
+
 clean:
 	rm -rf $(BUILD)
 
@@ -78,3 +81,4 @@ include dv/perf/perf.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
