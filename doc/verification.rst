@@ -458,42 +458,74 @@ Testbench         Scenarios
 7. Cover points
 ===============
 
-The following cover points must each be reached by the test named beside
-them. Each named test drives its case directly. They are not written as
-cover properties, so ``make coverage`` does not count them, and a point is
-known to be reached only through the checks of its test.
+The cover points are concurrent cover properties in
+``rtl/sva/lq_cover_sva.sv``, with one checker for each unit that holds a
+point, bound from ``rtl/sva/lq_bind.sv`` into every top-level test build.
+A checker counts only from the first reset on, so the random initial state
+never reaches a point. ``c_carry_flip`` exists in ``lq_eq_dfe`` only, so
+``lq_eq_ffe`` holds 40 points and ``lq_eq_dfe`` 41.
 
-==========================================================  ======================================
-Cover point                                                 Reached by
-==========================================================  ======================================
-commit applied to the word on the port in the access cycle  commit_consecutive
-commits on consecutive valid words, tag wraps from 3 to 0   commit_consecutive
-shadow write refused while a commit is pending              commit_pending_refusal
-software commit in the cycle ``los`` rises                  commit_los_rising
-software commit while ``los`` is 1                          commit_during_los
-tap gated below ``GATE_THRESH``, not gated at equality        tap_gating
-main tap below the threshold and not gated                  tap_gating
-P = 1, 2, 3 and 4                                           main_pos_all
-z saturated at -512 and at +511                             full_scale_extreme
-trimmed sample saturated at both rails                      trim_full_scale
-valid gap of one cycle and of more than the latency         valid_gaps_tail
-DFE carry changes between consecutive words                 dfe_carry_flip
-``IRQ_STATUS`` clear in the cycle of its set                irq_set_against_clear
-``los`` rises and falls at a window end                     los_timing
-``SAT_CLEAR`` with saturated words in flight                trim_full_scale
-``TRIM`` write and ``CAL_START`` refused while busy         calibration
-access waiting on ``pready`` during ``rst_n``               hard_reset_traffic
-access in the first cycle after each reset                  hard_reset_traffic, soft_reset_traffic
-datapath-owned write refused in the soft reset              dp_reset_refusals
-adaptation commits on consecutive update words              adapt_commit_every_update
-adaptation commit request in the cycle ``los`` rises        adapt_los_commit
-gated taps released and one returning                       adapt_gate_release
-phase code held at 0 and at 127                             timing_rail
-PHY delay of 0 and of 8 words                               timing_phy_delay
-PRBS line error in the last lane of a word                  monitor_prbs_count
-restart at OFFSET and at TIMING after ``los``               seq_los_each_step
-soft reset in TRACK                                         seq_soft_reset_track
-==========================================================  ======================================
+``make coverage`` counts the hits of every point in the coverage data of each
+test. It fails when a variant that holds a point does not reach it, and when
+the test named for the point in ``dv/coverage/cover_tests.tsv`` does not
+reach it in a variant that runs that test. Other tests may reach a point as
+well. The cover properties and their tests are listed in the following
+table.
+
+=============================================  ==================================================  ==============================
+Cover property                                 Case                                                Test
+=============================================  ==================================================  ==============================
+``lq_coef_cover.c_commit_next_word``           commit applied to the word on the port in the       ``commit_consecutive``
+                                               access cycle
+``lq_coef_cover.c_commit_consecutive_words``   commits applied to consecutive valid words          ``commit_consecutive``
+``lq_coef_cover.c_tag_wrap``                   tag wraps from 3 to 0                               ``commit_consecutive``
+``lq_regs_cover.c_shadow_refused_pending``     shadow write refused while a commit is pending      ``commit_pending_refusal``
+``lq_coef_cover.c_commit_los_rise``            software commit in the cycle ``los`` rises          ``commit_los_rising``
+``lq_coef_cover.c_commit_during_los``          software commit while ``los`` is 1                  ``commit_during_los``
+``lq_coef_cover.c_gate_below``                 tap gated below ``GATE_THRESH``                     ``tap_gating``
+``lq_coef_cover.c_gate_equal``                 tap at ``GATE_THRESH`` evaluated and not gated      ``tap_gating``
+``lq_coef_cover.c_main_below``                 main tap below ``GATE_THRESH`` evaluated            ``tap_gating``
+``lq_coef_cover.c_main_pos_1``                 a word equalized at P = 1                           ``main_pos_all``
+``lq_coef_cover.c_main_pos_2``                 a word equalized at P = 2                           ``main_pos_all``
+``lq_coef_cover.c_main_pos_3``                 a word equalized at P = 3                           ``main_pos_all``
+``lq_coef_cover.c_main_pos_4``                 a word equalized at P = 4                           ``main_pos_all``
+``lq_ffe_cover.c_full_scale_every_tap``        full-scale code on every tap of every lane          ``full_scale_extreme``
+``lq_ffe_cover.c_z_low_rail``                  z saturated at -512                                 ``full_scale_extreme``
+``lq_ffe_cover.c_z_high_rail``                 z saturated at +511                                 ``full_scale_extreme``
+``lq_ingress_cover.c_trim_sat_high``           trimmed sample saturated at +63                     ``trim_full_scale``
+``lq_ingress_cover.c_trim_sat_low``            trimmed sample saturated at -64                     ``trim_full_scale``
+``lq_core_cover.c_gap_one_cycle``              valid gap of one cycle                              ``valid_gaps_tail``
+``lq_core_cover.c_gap_over_latency``           valid gap longer than the latency                   ``valid_gaps_tail``
+``lq_dfe_cover.c_carry_flip``                  last-lane decision flips between consecutive        ``dfe_carry_flip``
+                                               words, changing the carry into the next word
+``lq_regs_cover.c_irq_clear_at_set``           ``IRQ_STATUS`` bit cleared in the cycle of its set  ``irq_set_against_clear``
+``lq_ingress_cover.c_los_rise``                ``los`` rises at a window end                       ``los_timing``
+``lq_ingress_cover.c_los_fall``                ``los`` falls at a window end                       ``los_timing``
+``lq_ingress_cover.c_sat_clear_in_flight``     ``SAT_CLEAR`` in the cycle a saturated word would   ``trim_full_scale``
+                                               be counted
+``lq_regs_cover.c_trim_refused_busy``          ``TRIM`` write refused while calibration runs       ``calibration``
+``lq_regs_cover.c_cal_start_refused_busy``     ``CAL_START`` refused while calibration runs        ``calibration``
+``lq_core_cover.c_access_wait_reset``          access waiting on ``pready`` during ``rst_n``        ``hard_reset_traffic``
+``lq_core_cover.c_access_after_reset``         access in the first cycle of ``pready``             ``hard_reset_traffic``
+``lq_regs_cover.c_access_after_soft_reset``    access in the first cycle after the soft reset      ``soft_reset_traffic``
+``lq_regs_cover.c_dp_write_refused``           datapath-owned write refused in the soft reset      ``dp_reset_refusals``
+``lq_adapt_cover.c_reset_adapted``             reset under traffic with adapted tap accumulators   ``seq_resets_mid_traffic``
+``lq_adapt_cover.c_commit_every_update``       adaptation commits accepted for consecutive tokens  ``adapt_commit_every_update``
+``lq_core_cover.c_adapt_commit_los_rise``      adaptation commit request in the cycle ``los``      ``adapt_los_commit``
+                                               rises
+``lq_core_cover.c_gate_release_return``        a released tap left ungated by the first gated      ``adapt_gate_release``
+                                               commit after the release
+``lq_timing_cover.c_phase_held_low``           phase code held at 0                                ``timing_rail``
+``lq_timing_cover.c_phase_held_high``          phase code held at 127                              ``timing_rail``
+``lq_prbs_cover.c_prbs_error_last_lane``       PRBS31 check failing in the last lane while locked  ``monitor_prbs_count``
+``lq_seq_cover.c_restart_offset``              restart at OFFSET after ``los``                     ``seq_los_each_step``
+``lq_seq_cover.c_restart_timing``              restart at TIMING after ``los``                     ``seq_los_each_step``
+``lq_core_cover.c_soft_reset_track``           soft reset in TRACK                                 ``seq_soft_reset_track``
+=============================================  ==================================================  ==============================
+
+The PHY delay is a setting of the bench that the RTL cannot see, so it has
+no cover property. ``timing_phy_delay`` runs every delay from 0 to 8 words
+and checks the lock in each.
 
 8. What is run
 ==============
@@ -507,9 +539,37 @@ copy of the design and runs the test named for it, which must fail.
 
 The top-level tests run on two seeds for each configuration. The tests
 marked 20 run at 20 lanes only, and most others run fewer words at 160 lanes,
-where a cycle costs about eight times as much. ``make coverage`` builds both
-variants at 20 lanes with line coverage, runs every top-level test on one
-seed and reports line and branch coverage of the RTL files against 90 %. The
-bound checkers are not counted, and the exclusion table
-``dv/coverage/exclusions.tsv`` is empty. The convergence, curve and toggle
-measurements are separate make targets (`Results <results.rst>`__).
+where a cycle costs about eight times as much. The convergence, curve and
+toggle measurements are separate make targets (`Results <results.rst>`__).
+
+``make coverage`` builds both variants at 20 lanes with line and branch
+coverage and the cover properties, runs every top-level test alone on one
+seed, and compares the line and branch coverage of the RTL files with 90 %
+for each variant and for the union of both. It counts the cover points of
+section 7 in the same run. The bound checkers are not part of the code
+figures. A line that cannot run is listed in ``dv/coverage/exclusions.tsv``
+with its reason, for both variants or for one, and a listed line or branch
+arm that runs fails the check. The table holds the constant functions, which
+run only at elaboration, the low clip of the coefficient rounding, which the
+added half never reaches, and the decodes of ``SHADOW_H1`` and
+``SEQ_LEN_DFE``, which are constant in ``lq_eq_ffe``. Two directed tests in
+``dv/tb/lq_tests_cover.cpp`` reach lines that the other tests miss.
+``los_level_zero`` runs the loss-of-signal windows at ``LOS_LEVEL`` 0, and
+``monitor_hist_saturation`` (20 lanes only) fills one histogram bin beyond
+0xFFFF.
+
+The figures of the last run of ``make coverage`` are given in the following
+table.
+
+=============  =====================  =====================  ============
+Variant        Lines                  Branches               Cover points
+=============  =====================  =====================  ============
+``lq_eq_ffe``  99.9 % (1065 of 1066)  98.9 % (549 of 555)    40 of 40
+``lq_eq_dfe``  99.9 % (1173 of 1174)  99.0 % (587 of 593)    41 of 41
+both merged    99.9 % (1216 of 1217)  99.0 % (610 of 616)    41 of 41
+=============  =====================  =====================  ============
+
+The lines and branches left are the top values of ``SAT_COUNT``, of the
+PRBS error count and of the gate period count (2^16 gated commits), and both
+clips of the timing integral. No test runs long enough to reach them, and
+they are not excluded.
