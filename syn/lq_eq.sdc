@@ -5,11 +5,15 @@
 # ----------------------------------------------------------------------------
 # Clock
 # ----------------------------------------------------------------------------
-# 53.125 GBd divided by 160 symbols, in ps. The uncertainty holds the jitter
-# of the clock source and the skew to the blocks on either side.
+# 53.125 GBd divided by 160 symbols, in ps. The setup uncertainty holds the
+# period jitter of the clock source and the skew to the blocks on either side.
+# Hold compares one edge with itself, so jitter drops out and 20 ps is kept
+# for skew that the propagated tree does not show. A hold uncertainty of 60 ps
+# cost some 14,000 hold buffers at 20 lanes.
 set clk_period 3012
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 60 [get_clocks clk]
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold  20 [get_clocks clk]
 
 # ----------------------------------------------------------------------------
 # Port delays
