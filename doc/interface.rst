@@ -257,7 +257,7 @@ Address       Name              Access  Fields                         Reset
 ``0x1D4``     ``SHADOW_GATED``  RO      [14:0] flag of tap i at bit i  0
 ``0x1D8``     ``COMMIT_COUNT``  RO      [31:0] applied commits         0
 ``0x200``     ``ADAPT_CTRL``    RW      see 5.2                        ``0xF0``
-``0x204``     ``STEP_ACQ``      RW      see 5.2                        ``0x8873``
+``0x204``     ``STEP_ACQ``      RW      see 5.2                        ``0x8872``
 ``0x208``     ``STEP_TRK``      RW      see 5.2                        ``0x6651``
 ``0x20C``     ``COMMIT_INTVL``  RW      [15:0] updates per commit      4
 ``0x210+4s``  ``LEVEL_INITs``   RW      [9:0] signed L_s, s = 0 to 3   -300, -100,
@@ -727,8 +727,8 @@ in the shipped configuration is given in the following table.
 =============  =====================
 Top            ``TIMING_BIAS_RESET``
 =============  =====================
-``lq_eq_ffe``  0
-``lq_eq_dfe``  0
+``lq_eq_ffe``  60
+``lq_eq_dfe``  -50
 =============  =====================
 
 8.2 Loop

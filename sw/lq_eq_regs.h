@@ -148,7 +148,7 @@
 #define LQ_ADAPT_STATUS_RELEASE   1
 #define LQ_INTVL_W                16
 #define LQ_ADAPT_CTRL_RESET       0x000000F0u
-#define LQ_STEP_ACQ_RESET         0x00008873u
+#define LQ_STEP_ACQ_RESET         0x00008872u
 #define LQ_STEP_TRK_RESET         0x00006651u
 #define LQ_COMMIT_INTVL_RESET     4
 #define LQ_GATE_PERIOD_RESET      256

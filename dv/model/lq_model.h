@@ -166,7 +166,7 @@ constexpr int      kCalWordsReset  = 2048;
 constexpr int      kCalShiftReset  = 14;
 constexpr int      kCalShiftMax    = 14;
 constexpr uint32_t kAdaptCtrlReset = 0xF0;
-constexpr uint32_t kStepAcqReset   = 0x8873;
+constexpr uint32_t kStepAcqReset   = 0x8872;
 constexpr uint32_t kStepTrkReset   = 0x6651;
 constexpr uint32_t kCommitIntvlReset = 4;
 constexpr int      kLevelInitReset[4] = {-300, -100, 100, 300};
@@ -179,7 +179,7 @@ constexpr uint32_t kMonWindowReset = 4096;
 constexpr uint32_t kSeqLenReset[4] = {256, 256, 8192, 2048};
 
 // TIMING_BIAS_RESET of lq_eq_ffe and lq_eq_dfe
-constexpr int      kTimingBiasReset[2] = {0, 0};
+constexpr int      kTimingBiasReset[2] = {60, -50};
 
 enum SeqStep { kSeqIdle = 0, kSeqOffset = 1, kSeqTiming = 2, kSeqFfe = 3, kSeqDfe = 4, kSeqTrack = 5 };
 // clang-format on

@@ -855,7 +855,7 @@ void test_adapt_cycles(bool dfe) {
   // Cold start
   check(d.read(kRegLevel0 + 12) == 300 && d.read(kRegLevel0) == static_cast<uint32_t>(-300),
         "LEVELs after the cold start" + tag);
-  check(d.read(kRegAdaptCtrl) == 0xF0 && d.read(kRegStepAcq) == 0x8873 &&
+  check(d.read(kRegAdaptCtrl) == 0xF0 && d.read(kRegStepAcq) == 0x8872 &&
             d.read(kRegStepTrk) == 0x6651 &&
             d.read(kRegCommitIntvl) == 4 && d.read(kRegGatePeriod) == 256 &&
             d.read(kRegGateLength) == 256 && d.read(kRegLevelInit0 + 4) == static_cast<uint32_t>(-100),

@@ -156,7 +156,7 @@ localparam integer LQ_ADAPT_STATUS_RELEASE  = 1;
 localparam integer LQ_INTVL_W            = 16;
 
 localparam [31:0]  LQ_ADAPT_CTRL_RESET   = 32'h0000_00F0;
-localparam [31:0]  LQ_STEP_ACQ_RESET     = 32'h0000_8873;
+localparam [31:0]  LQ_STEP_ACQ_RESET     = 32'h0000_8872;
 localparam [31:0]  LQ_STEP_TRK_RESET     = 32'h0000_6651;
 localparam integer LQ_COMMIT_INTVL_RESET = 4;
 localparam integer LQ_GATE_PERIOD_RESET  = 256;
