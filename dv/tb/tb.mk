@@ -106,7 +106,7 @@ tb_test:
 	    log=$(TB_DIR)/$$config/tb_test_seed$$seed.log; \
 	    $(TB_DIR)/$$config/lq_tb --seed $$seed --timeout $(TB_TIMEOUT) --jobs $(TB_RUN_JOBS) \
 	      $(TB_RUN_ARGS) > $$log 2>&1; \
-	    grep -E "^(PASS|FAIL|RESULT|  )" $$log | grep -v "checker reports at the first"; \
+	    grep -E "^(PASS|FAIL|RESULT|  )" $$log; \
 	    line=$$(grep -E "^[0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
 	    if [ -z "$$line" ]; then echo "FAIL $$config seed $$seed: no summary line"; \
 	      failed=$$((failed + 1)); \
