@@ -36,13 +36,17 @@ with the interleave phase, the FFE with its history, the slicer or the serial
 DFE recursion with its carry, the Gray map, the coefficient sets with cold
 start, commit acceptance and gate evaluation, the register file with access
 types and ``pslverr`` rules, the interrupts, the loss-of-signal windows, the
-saturation count and both resets. Calibration is modelled as an algorithm,
-and its tests check the result within one LSB, because the delay of a trim
-update is not specified. The trims are treated as exact while no block can
-give a correction. That holds for a sub-ADC while its sample count since the
-start stays more than eight words of samples below 2^CAL_SHIFT, or while the
-magnitudes of its samples add up to less than 2^(CAL_SHIFT - 1). The margin
-covers the words that the engine may take at its start and end.
+saturation count and both resets. Calibration is modelled cycle by cycle
+with the word alignment of section 6.5 of the interface, including the dead
+band, the amplitude sum and a run of zero words. The trims are therefore
+predicted exactly while they move, and every word of a run is compared. A
+``TRIMj`` read while calibration is busy is not compared, because the
+specification gives the word from which a correction applies but not the
+cycle in which the register shows it. A ``CAL_SHIFT`` write during a run
+leaves the trims unknown until the next datapath reset, because whether the
+running engine takes the new value is not specified. The bounds that the
+calibration tests put on the trims against the injected offsets measure the
+estimate, not the model.
 
 Adaptation, timing recovery, the monitor and the sequencer are cycle models
 of their units, owned by the top-level model and fed from its words. Each
@@ -51,12 +55,12 @@ testbench can drive one alone. Adaptation commits go through the same
 acceptance as software commits, and the datapath equalizes every later word
 with the committed set. Where the specification leaves a cycle open, the
 model marks the affected outputs as not compared instead of choosing one
-reading. It does so for a sequencer step that ends while the end of
-calibration is uncertain, and the adaptation and timing outputs then stay
-uncompared until the next datapath reset, so the tests give
-``SEQ_LEN_OFFSET`` at least ten words more than ``CAL_WORDS``. The PRBS
-checker is exact, with ``PRBS_CTRL.EN`` taken in the output cycle of each
-word.
+reading. Adaptation and timing outputs become uncompared only when the trims
+are unknown while a loop or the sequencer runs. The end of an OFFSET step
+follows from the exact end of its calibration, so ``SEQ_LEN_OFFSET`` and
+``CAL_WORDS`` can be set freely. A ``SAT_COUNT`` read is compared with the
+range that the words in doubt around ``SAT_CLEAR`` allow. The PRBS checker
+is exact, with ``PRBS_CTRL.EN`` taken in the output cycle of each word.
 
 The serial equalizer (``dv/channel``) is a double-precision LMS equalizer that
 follows equation (1) of Efinger and Speidel, "A Parallel Equalizer for
@@ -74,8 +78,16 @@ output sink. The APB driver runs the setup and access phases and waits on
 ``pready`` while the stream keeps running, and it records the cycle of each
 access phase, so a test can align a commit with the stream. Each top is built
 with assertions enabled and the bound checkers of ``rtl/lq_sva.f``, for
-``lq_eq_ffe`` and ``lq_eq_dfe`` at 160 and 20 lanes. Runs start from a random
-initial state, so no test depends on a value that reset does not set.
+``lq_eq_ffe`` and ``lq_eq_dfe`` at 160 and 20 lanes.
+
+Every flop starts from a random value drawn from the seed of the run, so no
+test depends on a value that reset does not set. Before cycle 0 the harness
+holds ``rst_n`` low over one rising edge of ``clk``. Flops on the
+synchronized resets may start with that reset already low and then see no
+reset edge, and this clock edge loads them. Assertions are off for that edge
+only, because they would sample the random power-up state. From cycle 0 on,
+every cycle is compared with the model and every assertion is checked, and
+no cycle is excused.
 
 The bench (``dv/tb/lq_bench.cpp``) can take the ADC words from the channel
 model instead of a synthetic signal. The PHY then samples every word at the
@@ -443,6 +455,21 @@ Test                                 Variant   Covers
                                                write, return after the bias is cleared
 ``seq_h1_in_ffe``                    DFE       ``SHADOW_H1`` moving and ``UPDATE_COUNT`` rising in
                                                the FFE step
+``commit_interval_zero``             20        ``COMMIT_INTVL`` written 3, then 0 and 2 after one
+                                               token, with single words, first shadow write and
+                                               request after the second later token, ``PENDING``
+                                               from t + D + 5, ``COMMIT_COUNT``, shadow and active
+                                               sets
+``calibration_zero_words``           20        ``CAL_WORDS`` 0 under traffic after a run that
+                                               moved the trims, ``CAL_DONE`` in c + 3, trims and
+                                               ``CAL_AMPL`` kept, a ``STATUS`` read, ``CAL_START``,
+                                               ``TRIM0`` write or ``CAL_DONE`` clear in c + 2, and
+                                               an OFFSET step of length 0 that ends in s + 2
+``gating_after_reset``               20        software commits with the reset ``GATE_CTRL.EN`` and
+                                               ``GATE_THRESH``, ``ACTIVE_Ci`` and both flag
+                                               registers, a gated tap written above the threshold
+                                               held until ``GATE_CLEAR``, ``COMMIT`` with
+                                               ``GATE_CLEAR``
 ===================================  ========  ====================================================
 
 The unit testbenches run the scenarios in the following table, each on a
