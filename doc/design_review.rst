@@ -268,3 +268,108 @@ accepted in the first cycle with ``STATUS.PENDING`` at 0, the 32-bit counts
 wrap, ``PHASE_RAIL`` is set on every update held at a rail, only tokens
 applied while ``RELEASE`` is 1 count toward ``GATE_LENGTH``, and
 ``GATE_CLEAR`` wins over an adaptation commit in the same cycle.
+
+3. Review of calibration, seed, timing bias and bring-up
+========================================================
+
+The changes to calibration, the level seed, the detector bias, the sequencer's FFE step and the reset values were reviewed by a reviewer who had no part in them and got the requirements and the changed sections of `Interface <interface.rst>`__. The following table gives each failing case, its severity, the fix and the test or run that covers it. Sections named in the fix column are those of `Interface <interface.rst>`__.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 33 22
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - U1
+     - high
+     - The detector bias had a reset value of 0 in both tops, so bring-up from
+       reset values locked the 3 km ``lq_eq_dfe`` run at code 64 again, where
+       the serial equalizer does best at 59.
+     - ``TIMING_BIAS_RESET`` is set per top from measured lock codes and SNR
+       (section 8.1 Detector of `Interface <interface.rst>`__).
+     - ``make converge`` and ``make converge20`` (`Results <results.rst>`__,
+       section 3).
+   * - U2
+     - medium
+     - The text said that a positive bias moves the code lower. Near the lock
+       point the detector mean falls as the code rises, so a positive bias
+       moves it higher.
+     - Direction stated with the sign of the slope (section 8.1 Detector).
+     - ``timing_bias_lock``, model self-check.
+   * - U3
+     - medium
+     - A fixed bias moves the lock point by a number of codes that grows as
+       the swing falls, because the detector sum scales with the swing. At -6
+       dB the same bias moved the code twice as far.
+     - The bias is scaled by ``CAL_AMPL`` (section 8.1 Detector).
+     - ``timing_bias_lock``, ``make swing`` (`Results <results.rst>`__,
+       section 3).
+   * - U4
+     - high
+     - At the reset ``CAL_SHIFT`` of 14 a run of the reset ``CAL_WORDS`` makes
+       one correction per sub-ADC at 160 lanes. An offset of the order of the
+       inner level (+40 LSB) is biased by clipped samples and leaves a
+       residual of about 4 LSB.
+     - None in the design. The limit is stated in section 6.5 Offset
+       calibration and trims, and a second run removes the residual.
+     - Not tested. Listed in `Known issues <known_issues.rst>`__, section 3.
+   * - U5
+     - medium
+     - A dead band of one LSB leaves an offset of exactly 1 LSB uncorrected in
+       about half of the sub-ADCs.
+     - Dead band of 3/4 LSB (section 6.5).
+     - ``calibration_pam4_zero``, ``calibration_pam4_offsets``,
+       ``bringup_offsets_b2b``, model self-check of the band edges.
+   * - U6
+     - medium
+     - The map gave -256 and 256 as the reset values of ``SHADOW_T0``,
+       ``SHADOW_T2``, ``ACTIVE_T0`` and ``ACTIVE_T2`` while the cold start
+       takes ``THRESH_INITj`` (-200 and 200).
+     - Map corrected (section 5.1 Map).
+     - Register reset test of ``lq_tests_regs``.
+   * - U7
+     - medium
+     - With ``GATE_CTRL.EN`` at 1 after reset, a software commit gates taps
+       below ``GATE_THRESH`` and their flags stay set, so a later write of
+       such a tap is applied as 0.
+     - No change in the design, because gating in tracking must be on by
+       default. The rule and the remedy (clear ``EN`` before applying a set as
+       written) are stated in section 6.2 Software commit.
+     - ``gating_after_reset``, ``serial_invariant``.
+   * - U8
+     - low
+     - A calibration run on a dark input seeds levels near 0.
+     - None. Under the sequencer a bring-up after loss of signal seeds them
+       again (section 7.7).
+     - Not tested.
+   * - U9
+     - low
+     - The seed follows the swing only down to the signal at which ``los``
+       stays 1.
+     - Bound stated in section 7.7 Seed from the measured amplitude.
+     - ``make swing`` reaches -10 dB.
+   * - U10
+     - low
+     - The row of section 11 on ``CAL_START`` while adaptation runs named
+       another cycle than section 7.7.
+     - Row reworded.
+     - None needed.
+   * - U11
+     - low
+     - A calibration run of zero words had no defined cycles.
+     - ``CAL_BUSY`` reads 1 in cycle c + 1 only (section 6.5).
+     - ``calibration_zero_words``.
+   * - U12
+     - low
+     - The ``SEED`` field cited the wrong section.
+     - Reference corrected (section 5.2 Fields).
+     - None needed.
+   * - U13
+     - low
+     - A ``CAL_SHIFT`` below 4 at 160 lanes makes corrections larger than
+       twice the offset, and the trims oscillate.
+     - Stated in section 6.5.
+     - Not tested.
