@@ -54,9 +54,9 @@ PERF_SWING_SEED := 501
 
 $(foreach channel,$(PERF_CHANNELS),$(eval PERF_CASE_$(channel) := --channel $(channel)))
 PERF_CASE_offsets := --channel 2km --offsets
-PERF_CASE_swing0  := --channel 2km --seed $(PERF_SWING_SEED) --swing 0
-PERF_CASE_swing6  := --channel 2km --seed $(PERF_SWING_SEED) --swing -6
-PERF_CASE_swing10 := --channel 2km --seed $(PERF_SWING_SEED) --swing -10
+PERF_CASE_swing0  := --channel 2km --seed $(PERF_SWING_SEED) --swing 0 --serial-adc
+PERF_CASE_swing6  := --channel 2km --seed $(PERF_SWING_SEED) --swing -6 --serial-adc
+PERF_CASE_swing10 := --channel 2km --seed $(PERF_SWING_SEED) --swing -10 --serial-adc
 
 # Calibration at 20 lanes completes no block within the reset CAL_WORDS, so
 # the offset case runs at 160 lanes only. The 0 dB case is left out at 20

@@ -55,6 +55,7 @@ struct Options {
   uint64_t seed = kBlockSeed;
   double swing_db = 0.0;
   bool offsets = false;
+  bool serial_adc = false;
   RegisterWrites extra;
 };
 
@@ -103,8 +104,9 @@ void stream_traced(PerfBench& bench, int64_t words, int64_t trace) {
     bench.stream(std::min(trace, words - bench.words_in()));
     uint32_t step = bench.read(LQ_REG_SEQ_STATE);
     int32_t integral = static_cast<int32_t>(bench.read(LQ_REG_TIMING_INTEG));
-    std::printf("  trace word %7lld: %-6s code %3d integral %9d L", static_cast<long long>(bench.words_in()),
-                step_name(step), bench.harness().phase_code(), integral);
+    uint32_t amplitude = bench.read(LQ_REG_CAL_AMPL);
+    std::printf("  trace word %7lld: %-6s code %3d integral %9d A %3u L", static_cast<long long>(bench.words_in()),
+                step_name(step), bench.harness().phase_code(), integral, amplitude & ((1u << LQ_CAL_AMPL_W) - 1));
     for (int s = 0; s < lq::kLevels; ++s) std::printf(" %d", lq::sign_extend(bench.read(LQ_REG_LEVEL(s)), 10));
     std::printf(" c");
     for (int i = 0; i < lq::kTaps; ++i) std::printf(" %d", lq::sign_extend(bench.read(LQ_REG_SHADOW_C(i)), 9));
@@ -129,6 +131,30 @@ BlockState freeze(PerfBench& bench, bool hold_timing) {
 // ============================================================================
 // Convergence
 // ============================================================================
+struct SerialWindow {
+  channel_model::SnrMeter meter;
+  int64_t errors = 0;
+  int64_t count = 0;
+};
+
+// Serial equalizer over every sample, measured on symbols first to end - 1
+SerialWindow serial_window(const std::vector<double>& x, const std::vector<uint8_t>& sent, int main_pos, int64_t first,
+                           int64_t end) {
+  channel_model::SerialSettings settings;
+  settings.main_pos = main_pos;
+  settings.dfe = kPerfDfe;
+  settings.measure = static_cast<int64_t>(x.size());
+  SerialWindow window;
+  channel_model::run_serial(x.data(), sent.data(), static_cast<int64_t>(x.size()), settings,
+                            [&](int64_t k, double y, int decision, const channel_model::SerialState&) {
+                              if (k < first || k >= end) return;
+                              window.meter.add(y, decision);
+                              window.errors += decision != sent[k];
+                              ++window.count;
+                            });
+  return window;
+}
+
 void run_converge(const Options& options, const ChannelParams& params, const NoiseLevel& level, uint64_t seed,
                   Tally& tally) {
   PerfBench bench(params, level.noise_lsb, level.main_pos, level.phase_code, seed);
@@ -150,32 +176,29 @@ void run_converge(const Options& options, const ChannelParams& params, const Noi
   int last_code = bench.harness().phase_code();
 
   // Serial equalizer on the same symbols at its own phase
-  const std::vector<double>& x = bench.serial_samples();
-  int64_t total = static_cast<int64_t>(x.size());
+  const std::vector<double>& analogue = bench.serial_samples();
+  int64_t total = static_cast<int64_t>(analogue.size());
   std::vector<uint8_t> sent = bench.sent_levels(total);
-  channel_model::SerialSettings serial;
-  serial.main_pos = level.main_pos;
-  serial.dfe = kPerfDfe;
-  serial.measure = total;
-  channel_model::SnrMeter serial_meter;
-  int64_t serial_errors = 0;
-  int64_t serial_count = 0;
   int64_t first = bench.first_symbol();
   int64_t end = bench.end_symbol();
-  channel_model::run_serial(x.data(), sent.data(), total, serial,
-                            [&](int64_t k, double y, int decision, const channel_model::SerialState&) {
-                              if (k < first || k >= end) return;
-                              serial_meter.add(y, decision);
-                              serial_errors += decision != sent[k];
-                              ++serial_count;
-                            });
+  SerialWindow serial = serial_window(analogue, sent, level.main_pos, first, end);
+
+  // At a reduced swing the reference sees the ADC codes of its own samples,
+  // so that the comparison leaves out the resolution of the ADC
+  SerialWindow unquantized;
+  if (options.serial_adc) {
+    unquantized = serial;
+    std::vector<double> codes(analogue.size());
+    for (size_t k = 0; k < codes.size(); ++k) codes[k] = channel_model::quantize_adc(analogue[k]);
+    serial = serial_window(codes, sent, level.main_pos, first, end);
+  }
 
   double block_ser = bench.measured() ? static_cast<double>(bench.errors()) / bench.measured() : 1.0;
-  double serial_ser = serial_count ? static_cast<double>(serial_errors) / serial_count : 1.0;
+  double serial_ser = serial.count ? static_cast<double>(serial.errors) / serial.count : 1.0;
   double block_snr = bench.snr_db();
-  double serial_snr = serial_meter.snr_db();
+  double serial_snr = serial.meter.snr_db();
   std::string problem = bench.problem();
-  bool complete = problem.empty() && serial_count == bench.measured() && bench.measured() > 0;
+  bool complete = problem.empty() && serial.count == bench.measured() && bench.measured() > 0;
   bool snr_pass = complete && block_snr >= serial_snr - kSnrMargin;
   bool ser_pass = complete && block_ser <= kSerFactor * serial_ser;
   bool match_pass = complete && bench.words_mismatched() == 0 && bench.words_compared() == measure_words;
@@ -191,13 +214,17 @@ void run_converge(const Options& options, const ChannelParams& params, const Noi
   std::printf("  SNR  block %6.2f dB, serial %6.2f dB, limit >= %6.2f dB                      %s\n", block_snr,
               serial_snr, serial_snr - kSnrMargin, verdict(snr_pass));
   std::printf("  SER  block %9.3e (%lld), serial %9.3e (%lld), limit <= %9.3e, %lld symbols  %s\n", block_ser,
-              static_cast<long long>(bench.errors()), serial_ser, static_cast<long long>(serial_errors),
+              static_cast<long long>(bench.errors()), serial_ser, static_cast<long long>(serial.errors),
               kSerFactor * serial_ser, static_cast<long long>(bench.measured()), verdict(ser_pass));
   std::printf("  decisions equal the datapath model in %lld of %lld words                         %s%s\n",
               static_cast<long long>(bench.words_compared() - bench.words_mismatched()),
               static_cast<long long>(measure_words), verdict(match_pass), bench.mismatch().c_str());
   std::printf("  phase code %d to %d, TIMING_STATUS 0x%X, symbols aligned %+d                       %s\n",
               state.phase_code, last_code, timing_status, shift, verdict(rail_pass));
+  if (options.serial_adc)
+    std::printf("  serial equalizer on ADC codes, on the unquantized samples SNR %6.2f dB, SER %9.3e\n",
+                unquantized.meter.snr_db(),
+                unquantized.count ? static_cast<double>(unquantized.errors) / unquantized.count : 1.0);
   if (!problem.empty()) std::printf("  problem: %s\n", problem.c_str());
   std::fflush(stdout);
 }
@@ -526,13 +553,15 @@ bool parse(int argc, char** argv, Options& options) {
       options.swing_db = std::atof(argv[++a]);
     } else if (arg == "--offsets") {
       options.offsets = true;
+    } else if (arg == "--serial-adc") {
+      options.serial_adc = true;
     } else if (!options.extra.add(arg, error)) {
       std::fprintf(stderr, "%s\n", error.c_str());
       return false;
     }
   }
   // The curve is evaluated on a separate segment at the nominal swing
-  if (options.mode == "curve") return options.swing_db == 0.0 && !options.offsets;
+  if (options.mode == "curve") return options.swing_db == 0.0 && !options.offsets && !options.serial_adc;
   return options.mode == "converge" || (options.mode == "toggles" && !options.flops_path.empty());
 }
 
@@ -543,7 +572,7 @@ int main(int argc, char** argv) {
   if (!parse(argc, argv, options)) {
     std::fprintf(stderr,
                  "usage: %s converge|curve|toggles LEVELS [--channel NAME]... [--flops LIST] [--budget SYMBOLS] "
-                 "[--measure SYMBOLS] [--replay WORDS] [--seed N] [--swing DB] [--offsets] [register=value]...\n",
+                 "[--measure SYMBOLS] [--replay WORDS] [--seed N] [--swing DB] [--offsets] [--serial-adc] [register=value]...\n",
                  argv[0]);
     std::printf("0 passed, 1 failed\n");
     return 1;
