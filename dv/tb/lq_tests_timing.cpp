@@ -202,6 +202,11 @@ LQ_TEST(timing_rail, kBoth) {
   trace.attach(bench);
   const int best = level.phase_code;
   const int words = words_for(bench, 3000);
+
+  // TIMING_BIAS is cleared, so the lock point is the unbiased one. The reset
+  // bias of lq_eq_ffe leaves only about 4 codes of pull-in above the lock
+  // point on b2b, and the starts below are 4 and 5 codes off it.
+  bench.write_ok(regs::kTimingBias, 0);
   bench.write_ok(kRegIrqEnable, 1u << regs::kIrqPhaseRail);
   bench.write_ok(regs::kPhaseStep, 2);
   trace.step = 2;
@@ -283,6 +288,11 @@ LQ_TEST(timing_los_hold, kBoth) {
   CodeTrace trace;
   trace.attach(bench);
   const int best = level.phase_code;
+
+  // The release is checked against the unbiased best code, so TIMING_BIAS is
+  // cleared. With the reset bias of lq_eq_ffe and only the levels adapting,
+  // the loop on 500m returns from no more than 4 codes below its lock point.
+  bench.write_ok(regs::kTimingBias, 0);
   bench.write_ok(regs::kPhaseCode, best + 5);
   start_timing(bench, regs::kAdaptRun | regs::kAdaptLevel);
   bench.run(40);
