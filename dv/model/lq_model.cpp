@@ -485,7 +485,9 @@ void LqModel::accept_word(const std::vector<int>& raw) {
     raise_irq(kIrqSat, now + 2, now + 7);
   }
 
-  // Loss of signal, judged three cycles later
+  // Loss of signal, judged three cycles later. The access of this cycle has
+  // already written regs_, so the window length is the one held in the next
+  // cycle, and a value below the count ends the window with this word.
   uint32_t loud = 0;
   for (int n = 0; n < lanes_; ++n)
     if (std::abs(word.trimmed[n]) >= regs_.los_level) ++loud;

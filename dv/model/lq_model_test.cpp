@@ -1,6 +1,7 @@
 // ============================================================================
 // lq_model_test.cpp : self-checks of the reference model
 // ============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
@@ -530,6 +531,42 @@ void test_los_write_cycle() {
     d.write_at(t + back, kRegLosOn, 1000);
     d.idle_until(t + 8);
     check(d.model.los() == (back <= 2), "LOS_ON write at t + " + std::to_string(back));
+  }
+}
+
+// LOS_WINDOW written in access cycle c, k words into a window of 64 on
+// continuous traffic, ends the window with the word of cycle c when k + 1
+// reaches the new value, and with the word of c + v - k - 1 otherwise. los
+// falls 5 cycles after that word and LOS_CLEAR reads 1 one cycle later.
+void test_los_window_write() {
+  for (int count : {1, 6, 30}) {
+    for (int value : {1, count - 1, count, count + 1, count + 2, count + 5}) {
+      if (value < 1) continue;
+      const std::string tag = " count " + std::to_string(count) + " value " + std::to_string(value);
+      Driver d(20, false);
+      d.reset();
+      d.write(kRegLosOn, 1);
+      d.write(kRegLosOff, 1);
+      d.write(kRegIrqEnable, 1u << kIrqLosClear);
+      for (int& x : d.samples) x = 30;
+      d.valid = true;
+      const uint64_t first = d.model.cycle();
+      const uint64_t access = first + static_cast<uint64_t>(count);
+      d.write_at(access, kRegLosWindow, static_cast<uint32_t>(value));
+      const uint64_t end = access + static_cast<uint64_t>(std::max(0, value - count - 1));
+
+      // los and irq of every cycle up to the change
+      bool held = true;
+      while (d.model.cycle() <= end + 4) {
+        d.step();
+        held &= d.out.los && !d.out.irq;
+      }
+      d.step();
+      const bool fell = !d.out.los && !d.out.irq;
+      d.step();
+      check(held && fell && d.out.irq, "LOS_WINDOW below the count" + tag,
+            std::to_string(held) + std::to_string(fell) + std::to_string(d.out.irq));
+    }
   }
 }
 
@@ -1252,6 +1289,7 @@ int main() {
   test_calibration_cycles(false);
   test_calibration_cycles(true);
   test_los_write_cycle();
+  test_los_window_write();
   for (uint32_t seed = 1; seed <= 20; ++seed) {
     test_calibration(20, 6000, 10, seed);
     test_calibration(160, 1000, 10, seed);

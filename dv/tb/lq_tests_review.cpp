@@ -1,7 +1,9 @@
 // ============================================================================
-// lq_tests_review.cpp : interval, zero-word calibration and gating cases
+// lq_tests_review.cpp : interval, calibration, gating and LOS window cases
 // ============================================================================
+#include <algorithm>
 #include <cstdlib>
+#include <string>
 #include <vector>
 
 #include "lq_loops.h"
@@ -316,4 +318,90 @@ LQ_TEST(gating_after_reset, kBoth | kNarrow) {
   lq_result("%s gating from reset: flags 0x%04X, 0x%04X and 0x%04X", config(bench),
             first_flags, second_flags, 1u << 5);
   drain(bench);
+}
+
+// ============================================================================
+// LOS_WINDOW written below the running count
+// ============================================================================
+// Continuous traffic in windows of 64 words, with LOS_ON and LOS_OFF at 1. In
+// access cycle c, k words into a window, LOS_WINDOW is written with v from 1
+// to k + 2. The window ends with the word on the port in c when k + 1 >= v,
+// and with the word in c + v - k - 1 otherwise. los changes 5 cycles after
+// that word and the interrupt reads 1 one cycle later. The falling case
+// lowers the first window, which holds PAM4 words. The rising case lowers a
+// quiet third window, after LOS_CLEAR of the first window has been cleared.
+LQ_TEST(los_window_below_count, kBoth) {
+  constexpr int kWindow = 64;
+  int cases = 0;
+  int on_time[2] = {};
+  for (int rising = 0; rising < 2; ++rising) {
+    for (int count : {3, 17, 40}) {
+      for (int value : {1, count - 1, count, count + 1, count + 2}) {
+        const std::string name = std::string(rising ? "rising" : "falling") + ", count " +
+                                 std::to_string(count) + ", value " + std::to_string(value);
+        LqBench local(950 + static_cast<uint32_t>(cases++));
+        start(local);
+        local.write_ok(kRegLosOn, 1);
+        local.write_ok(kRegLosOff, 1);
+        local.write_ok(kRegIrqEnable, (1u << kIrqLosSet) | (1u << kIrqLosClear));
+
+        // Port values, and cycles the model leaves undecided
+        std::vector<uint8_t> los;
+        std::vector<uint8_t> irq;
+        int unknown = 0;
+        const uint64_t first = local.cycle();
+        local.observer = [&](const LqPortCycle& port) {
+          los.push_back(port.los);
+          irq.push_back(port.irq);
+          if (!local.checker.last().los_known || !local.checker.last().irq_known) ++unknown;
+        };
+        local.signal = LqSignal::kPam4;
+        local.traffic = true;
+
+        // Window that is lowered
+        uint64_t window_start = first;
+        if (rising) {
+          local.run_until(first + kWindow + 20);
+          local.write_ok(kRegIrqStatus, 1u << kIrqLosClear);
+          window_start = first + 2 * kWindow;
+          local.run_until(window_start);
+          local.signal = LqSignal::kQuiet;
+        }
+        const uint64_t access = window_start + static_cast<uint64_t>(count);
+        local.run_until(access - 1);
+        local.write_ok(kRegLosWindow, static_cast<uint32_t>(value));
+        const uint64_t end = access + static_cast<uint64_t>(std::max(0, value - count - 1));
+
+        // Four more windows of the new length
+        local.run_until(end + 4 * static_cast<uint64_t>(value) + 12);
+        const bool before = !rising;
+        uint64_t change = window_start + 6;
+        while (change < local.cycle() - 1 && los[change - first] == before) ++change;
+        uint64_t rise = window_start + 6;
+        while (rise < local.cycle() - 1 && !irq[rise - first]) ++rise;
+        const long long expected = static_cast<long long>(end + 5 - access);
+        const uint64_t seen = local.harness.last_access_cycle();
+        bench.expect(seen == access, "%s: access in cycle %llu, not %llu", name.c_str(),
+                     static_cast<unsigned long long>(seen),
+                     static_cast<unsigned long long>(access));
+        if (change == end + 5 && rise == end + 6) ++on_time[rising];
+        bench.expect(change == end + 5 && rise == end + 6,
+                     "%s: los changed in c %+lld and irq rose in c %+lld, expected c %+lld and "
+                     "c %+lld",
+                     name.c_str(), static_cast<long long>(change - access),
+                     static_cast<long long>(rise - access), expected, expected + 1);
+        bench.expect(unknown == 0, "%s: los or irq left uncompared in %d cycles", name.c_str(),
+                     unknown);
+        local.observer = nullptr;
+        drain(local);
+        std::vector<std::string> lines;
+        local.summary(lines);
+        bench.expect(local.passed(), "%s: %s", name.c_str(),
+                     lines.empty() ? "" : lines.front().c_str());
+      }
+    }
+  }
+  lq_result("%s LOS_WINDOW lowered below the count: los and irq changed in the expected cycle "
+            "in %d of %d falling and %d of %d rising cases",
+            config(bench), on_time[0], cases / 2, on_time[1], cases / 2);
 }
