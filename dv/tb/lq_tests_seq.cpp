@@ -259,7 +259,13 @@ LQ_TEST(seq_soft_reset_track, kBoth | kNarrow) {
   set_lengths(bench, lengths);
   bench.write_ok(kRegGateThresh, 6);
   bench.write_ok(regs::kSeqCtrl, regs::kSeqEn | regs::kSeqAuto);
-  open_link(bench, "500m", 4, 1.0, 54);
+
+  // lq_eq_dfe runs on 3 km, which needs two pre-cursor taps. On 500m h1 takes
+  // the first post-cursor from the FFE step on, and at the reset STEP_ACQ the
+  // FFE post-cursor tap ends near -5, so only the pre-cursor tap stays above
+  // the gate threshold.
+  const char* channel = bench.dfe ? "3km" : "500m";
+  open_link(bench, channel, 4, 1.0, 54);
   bench.expect(wait_step(bench, regs::kTrack, 6000) != 0, "TRACK not reached");
   bench.run(64 * 4 * 8);
   uint32_t gated = bench.read_ok(kRegActiveGated);
@@ -296,8 +302,8 @@ LQ_TEST(seq_soft_reset_track, kBoth | kNarrow) {
   bench.run(words_for(bench, 3000));
   double ser = take_ser(bench);
   bench.expect(ser < 2e-2, "SER %.2e after reconvergence", ser);
-  lq_result("seq %s soft reset in TRACK: gated 0x%04X before, 0x%04X after, SER %.2e",
-            config(bench), gated, active.gated, ser);
+  lq_result("seq %s soft reset in TRACK on %s: gated 0x%04X before, 0x%04X after, SER %.2e",
+            config(bench), channel, gated, active.gated, ser);
   bench.expect_exact(5000, "soft_reset_track");
   drain(bench);
 }
