@@ -406,9 +406,10 @@ Test                                 Variant   Covers
                                                phase
 ``timing_phy_delay``                 20        PHY delay of 0 to 8 words, lock in every case
 ``timing_rail``                      both      both rails through a PHY offset, no wrap, sticky
-                                               bits, ``PHASE_RAIL``, leaving the rail
+                                               bits, ``PHASE_RAIL``, leaving the rail, with
+                                               ``TIMING_BIAS`` 0
 ``timing_los_hold``                  both      code held through ``los`` and ``HOLD``, code write,
-                                               integral cleared
+                                               integral cleared, with ``TIMING_BIAS`` 0
 ``timing_reset_traffic``             both      code 64 in and after the soft reset and ``rst_n``
 ``timing_track_long``                20        2^22 symbols of tracking with the FFE and h1
                                                adapting, code within the lock bound (R1, R2)
@@ -427,7 +428,8 @@ Test                                 Variant   Covers
 ``seq_los_each_step``                both      ``los`` in every step, ``FROZEN``, count held,
                                                restart at OFFSET or TIMING (R6)
 ``seq_soft_reset_track``             20        soft reset in TRACK with gating, bring-up from cold,
-                                               no gating before TRACK (R5)
+                                               no gating before TRACK (R5), on 500 m in
+                                               ``lq_eq_ffe`` and 3 km in ``lq_eq_dfe``
 ``seq_resets_mid_traffic``           both      soft reset and ``rst_n`` alone with the loops
                                                running, access in the first cycle after each
 ``bringup_offsets_b2b``              both      bring-up from ``SEQ_START`` with sub-ADC offsets of
@@ -470,6 +472,10 @@ Test                                 Variant   Covers
                                                registers, a gated tap written above the threshold
                                                held until ``GATE_CLEAR``, ``COMMIT`` with
                                                ``GATE_CLEAR``
+``los_window_below_count``           both      ``LOS_WINDOW`` written k = 3, 17 and 40 words into
+                                               a window of 64 on continuous traffic, with values
+                                               of 1 to k + 2, ``los`` falling and rising, ``los``
+                                               and the interrupts in every cycle
 ===================================  ========  ====================================================
 
 The unit testbenches run the scenarios in the following table, each on a
