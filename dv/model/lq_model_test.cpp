@@ -534,10 +534,10 @@ void test_los_write_cycle() {
   }
 }
 
-// LOS_WINDOW written in access cycle c, k words into a window of 64 on
-// continuous traffic, ends the window with the word of cycle c when k + 1
-// reaches the new value, and with the word of c + v - k - 1 otherwise. los
-// falls 5 cycles after that word and LOS_CLEAR reads 1 one cycle later.
+// LOS_WINDOW written with v in access cycle c, k words into a window of 64 on
+// continuous traffic, ends the window with the word of cycle c when k + 1 >= v,
+// and with the word of c + v - k - 1 otherwise. los falls 5 cycles after that
+// word and LOS_CLEAR reads 1 one cycle later.
 void test_los_window_write() {
   for (int count : {1, 6, 30}) {
     for (int value : {1, count - 1, count, count + 1, count + 2, count + 5}) {
