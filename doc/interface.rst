@@ -451,9 +451,9 @@ from cycle t + 6.
 ``LOS_WINDOW`` is compared with the word count of the running window on every
 word, and the window ends with the first word at which the count is at least
 ``LOS_WINDOW``. For the word on the port in cycle t, ``LOS_WINDOW`` is taken
-as held in cycle t + 1, so a value written below the running count in access
-cycle c ends the window with the first valid word on the port in cycle c or
-later. A write of ``LOS_LEVEL`` in access cycle c
+as held in cycle t + 2, so a value written below the running count in access
+cycle c ends the window with the first valid word on the port in cycle c - 1
+or later. A write of ``LOS_LEVEL`` in access cycle c
 applies to words on the port from cycle c + 2 on, and words on the port from
 c - 4 to c + 1 may be judged with either value. ``LOS_ON`` and ``LOS_OFF``
 are taken as held in cycle t + 3, where t is the port cycle of the window's

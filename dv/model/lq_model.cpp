@@ -127,6 +127,7 @@ void LqModel::datapath_reset() {
   los_windows_.clear();
   los_words_ = 0;
   los_count_ = 0;
+  los_word_pending_ = false;
   sat_base_ = 0;
   sat_ambiguous_.clear();
   sat_cleared_ = false;
@@ -268,6 +269,7 @@ void LqModel::eval(const In& in, Out& out) {
 
   // APB access, the loop units at the edge, then the ADC word of this cycle
   if (in.psel && in.penable && out.pready) apb_access(in, out);
+  count_los_word();
   run_loops(held, held_gated);
   const bool accepted = in.adc_valid && !dp_active_ && in.samples;
   if (accepted) accept_word(*in.samples);
@@ -447,6 +449,18 @@ void LqModel::run_prbs(const Registers& held) {
 // ----------------------------------------------------------------------------
 // Words
 // ----------------------------------------------------------------------------
+void LqModel::count_los_word() {
+  if (!los_word_pending_) return;
+  los_word_pending_ = false;
+  ++los_words_;
+  los_count_ += los_word_loud_;
+  if (los_words_ >= static_cast<uint32_t>(regs_.los_window)) {
+    los_windows_.push_back({los_word_cycle_, los_count_});
+    los_words_ = 0;
+    los_count_ = 0;
+  }
+}
+
 void LqModel::accept_word(const std::vector<int>& raw) {
   const uint64_t now = cycle_;
 
@@ -485,19 +499,15 @@ void LqModel::accept_word(const std::vector<int>& raw) {
     raise_irq(kIrqSat, now + 2, now + 7);
   }
 
-  // Loss of signal, judged three cycles later. The access of this cycle has
-  // already written regs_, so the window length is the one held in the next
-  // cycle, and a value below the count ends the window with this word.
+  // Loss of signal. The word is counted in the next cycle, after that
+  // cycle's access, because LOS_WINDOW is taken as held two cycles after
+  // the word's port cycle.
   uint32_t loud = 0;
   for (int n = 0; n < lanes_; ++n)
     if (std::abs(word.trimmed[n]) >= regs_.los_level) ++loud;
-  ++los_words_;
-  los_count_ += loud;
-  if (los_words_ >= static_cast<uint32_t>(regs_.los_window)) {
-    los_windows_.push_back({now, los_count_});
-    los_words_ = 0;
-    los_count_ = 0;
-  }
+  los_word_pending_ = true;
+  los_word_cycle_ = now;
+  los_word_loud_ = loud;
 
   // Calibration
   CalWord taken;

@@ -820,6 +820,7 @@ class LqModel {
   void apb_access(const In& in, Out& out);
   bool apb_write(uint32_t addr, uint32_t data, bool& known);
   void apb_read(uint32_t addr, Out& out);
+  void count_los_word();
   void accept_word(const std::vector<int>& raw);
   void raise_irq(int bit, uint64_t earliest, uint64_t latest);
   void raise_loop_irq(int bit, uint64_t cycle);
@@ -906,6 +907,9 @@ class LqModel {
   std::deque<LosWindow> los_windows_;  // ended, not judged yet
   uint32_t los_words_ = 0;
   uint32_t los_count_ = 0;
+  bool los_word_pending_ = false;  // counted in the cycle after its port cycle
+  uint64_t los_word_cycle_ = 0;
+  uint32_t los_word_loud_ = 0;
 
   // Saturation count
   uint64_t sat_base_ = 0;       // words clearly counted

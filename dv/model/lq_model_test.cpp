@@ -535,7 +535,7 @@ void test_los_write_cycle() {
 }
 
 // LOS_WINDOW written with v in access cycle c, k words into a window of 64 on
-// continuous traffic, ends the window with the word of cycle c when k + 1 >= v,
+// continuous traffic, ends the window with the word of cycle c - 1 when k >= v,
 // and with the word of c + v - k - 1 otherwise. los falls 5 cycles after that
 // word and LOS_CLEAR reads 1 one cycle later.
 void test_los_window_write() {
@@ -553,7 +553,8 @@ void test_los_window_write() {
       const uint64_t first = d.model.cycle();
       const uint64_t access = first + static_cast<uint64_t>(count);
       d.write_at(access, kRegLosWindow, static_cast<uint32_t>(value));
-      const uint64_t end = access + static_cast<uint64_t>(std::max(0, value - count - 1));
+      const uint64_t end = value <= count ? access - 1
+                                          : access + static_cast<uint64_t>(value - count - 1);
 
       // los and irq of every cycle up to the change
       bool held = true;

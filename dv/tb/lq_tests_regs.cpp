@@ -375,6 +375,8 @@ LQ_TEST(timing_status_set_against_clear, kBoth) {
     local.use_channel("b2b", 4, 1.0, 78);
     local.link.phase_offset = -68;
     local.traffic = true;
+    // The offset assumes the lock point of an unbiased detector
+    local.write_ok(regs::kTimingBias, 0);
     local.write_ok(regs::kPhaseStep, 8);
     local.write_ok(regs::kTimingGain, regs::gains(0, 4, 0, 4));
     local.write_ok(regs::kPhaseCode, 127);

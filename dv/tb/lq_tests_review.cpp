@@ -325,7 +325,7 @@ LQ_TEST(gating_after_reset, kBoth | kNarrow) {
 // ============================================================================
 // Continuous traffic in windows of 64 words, with LOS_ON and LOS_OFF at 1. In
 // access cycle c, k words into a window, LOS_WINDOW is written with v from 1
-// to k + 2. The window ends with the word on the port in c when k + 1 >= v,
+// to k + 2. The window ends with the word on the port in c - 1 when k >= v,
 // and with the word in c + v - k - 1 otherwise. los changes 5 cycles after
 // that word and the interrupt reads 1 one cycle later. The falling case
 // lowers the first window, which holds PAM4 words. The rising case lowers a
@@ -370,7 +370,8 @@ LQ_TEST(los_window_below_count, kBoth) {
         const uint64_t access = window_start + static_cast<uint64_t>(count);
         local.run_until(access - 1);
         local.write_ok(kRegLosWindow, static_cast<uint32_t>(value));
-        const uint64_t end = access + static_cast<uint64_t>(std::max(0, value - count - 1));
+        const uint64_t end = value <= count ? access - 1
+                                            : access + static_cast<uint64_t>(value - count - 1);
 
         // Four more windows of the new length
         local.run_until(end + 4 * static_cast<uint64_t>(value) + 12);
