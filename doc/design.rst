@@ -63,7 +63,7 @@ Coefficients    ``lq_coef``         shadow and active sets, commit, tags, gating
 Slicer          ``lq_slicer``       PAM4 slicer (``lq_eq_ffe``)
 DFE             ``lq_dfe``          look-ahead DFE with carry (``lq_eq_dfe``)
 Output          ``lq_out``          Gray map and output register
-Adaptation      ``lq_adapt``        sign-sign updates of taps, h1, levels and
+Adaptation      ``lq_adapt``        sign-error updates of taps, h1, levels and
                                     thresholds, commits, gate release, timing
                                     tokens
 Timing          ``lq_timing``       Mueller-Muller detector, loop and phase code
@@ -73,6 +73,8 @@ Registers       ``lq_regs``,        APB3 slave, register file, interrupts, and t
                 ``lq_regs_adapt``,  adaptation, timing, monitor and sequencer
                 ``lq_regs_mon``     registers on an internal register bus
 Reset           ``lq_reset_sync``   two-flop reset synchronizer
+Counting        ``lq_popcount``     pipelined population count, shared by the
+                                    loss-of-signal and PRBS error counts
 Core, tops      ``lq_core``,        unit instances, reset tree, variant wrappers
                 ``lq_eq_ffe``,
                 ``lq_eq_dfe``
@@ -145,10 +147,9 @@ Variant        Port to port     With the P-symbol     Limit of the
 ``lq_eq_dfe``  8                9                     16
 =============  ===============  ====================  ===================
 
-These figures are one cycle shorter than those planned in the Lorca-EQ
-Architecture, section 3 (7 and 10), because the FFE no longer has operand
-registers and its final adder sits in F1 (`Design review
-<design_review.rst>`__, case S4).
+The FFE has no operand registers and its final adder sits in F1 (`Design
+review <design_review.rst>`__, case S4), which saves one cycle in each
+variant.
 
 4. Units
 ========
