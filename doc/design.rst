@@ -74,7 +74,7 @@ Registers       ``lq_regs``,        APB3 slave, register file, interrupts, and t
                 ``lq_regs_mon``     registers on an internal register bus
 Reset           ``lq_reset_sync``   two-flop reset synchronizer
 Counting        ``lq_popcount``     pipelined population count, shared by the
-                                    loss-of-signal and PRBS error counts
+                                    saturation, loss-of-signal and PRBS counts
 Core, tops      ``lq_core``,        unit instances, reset tree, variant wrappers
                 ``lq_eq_ffe``,
                 ``lq_eq_dfe``
