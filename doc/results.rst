@@ -9,10 +9,12 @@ The targets of the block are measured on the complete Verilated top in the C++
 harness, with the channel model of `Channel model <channel.rst>`__ as the PHY.
 The ``phase_code`` of the block is fed back to the PHY in every cycle, so
 timing recovery runs in closed loop through the PHY delay of four words.
-Every run starts from cold and is brought up by the sequencer. Each channel
-and variant runs at the noise level and main position P given for it in
+Every run starts from cold, with every register at its reset value, and is
+brought up by the sequencer (section 2). Each channel and variant runs at the
+noise level and main position P given for it in
 ``dv/tests/cases/noise_levels.txt``, with the fixed channel seed 201 plus the
-channel index. The channel has no sub-ADC offsets.
+channel index. The channel has no sub-ADC offsets except in the offset runs
+of section 3.3.
 
 The serial equalizer of `Channel model <channel.rst>`__, section 3, runs on the
 same transmitted symbols and the same noise, sampled at its own best phase
@@ -21,72 +23,62 @@ and measurement step, so it adapts during every window in which it is
 measured.
 
 The programs are in ``dv/perf``. The make targets of the following table run
-the four channels for both variants, ``PERF_JOBS`` jobs at a time (2 by
-default), and end with ``N passed, N failed``.
+both variants, ``PERF_JOBS`` jobs at a time (2 by default), and end with
+``N passed, N failed``.
 
-==============  =====  ===================================================
+==============  =====  =====================================================
 Target          LANES  Measures
-==============  =====  ===================================================
-``converge``    160    convergence target (section 3)
-``converge20``  20     convergence target at the reduced size, for CI
+==============  =====  =====================================================
+``converge``    160    convergence target on the four channels (section 3)
+``converge20``  20     the same at the reduced size, for CI
+``swing``       160    convergence target with sub-ADC offsets and at
+                       reduced swing (section 3.3)
+``swing20``     20     the reduced swings at the reduced size, for CI
 ``curve``       160    SNR against symbols from cold (section 4)
 ``curve20``     20     the same at the reduced size
 ``toggles``     160    toggle target (section 5)
 ``toggles20``   20     toggle target at the reduced size, for CI
-==============  =====  ===================================================
+==============  =====  =====================================================
 
-The 160-lane builds take several GiB and about a quarter of an hour each.
-``perf_build`` and ``perf_build20`` build without running.
+``perf_build`` and ``perf_build20`` build without running. On the project
+machine a 160-lane build took 10 to 12 minutes on one core with a peak of
+2.8 GB, and a 20-lane build about 2 minutes. One convergence job took 70 s
+at 160 lanes and about 95 s at 20 lanes, where the measurement window is
+eight times as many words. With two jobs at a time ``converge`` and
+``swing`` each took about 4 minutes and ``toggles`` and ``curve`` under
+2 minutes, and at 20 lanes ``converge20`` took 4 minutes, ``swing20`` 2, and
+``toggles20`` and ``curve20`` about 1 each.
 
-2. Bring-up settings
-====================
+2. Bring-up
+===========
 
-Before the cold start the runs write the registers of the following table.
-Every other register keeps its reset value. The cold start is made by writing
-``SEQ_CTRL`` with ``EN`` and ``AUTO`` and then pulsing ``CTRL.DP_RESET``, and
-the first word after the release is symbol 0.
+Every run leaves all registers at their reset values except ``MAIN_POS``,
+which it writes with P of its channel. It then writes ``SEQ_CTRL`` with
+``EN`` and ``AUTO`` and pulses ``CTRL.DP_RESET``, and the first word after
+the release is symbol 0. The sequencer calibrates the offsets, seeds the
+levels and thresholds from ``CAL_AMPL``, and runs its TIMING, FFE, DFE and
+TRACK steps with the reset step lengths. The reset values themselves are
+given in `Lorca-EQ interface <interface.rst>`__, sections 5.1 and 8.1.
 
-=====================  ==============  ========  ==============================================
-Register               Value           Reset     Reason
-=====================  ==============  ========  ==============================================
-``MAIN_POS``           P of the file   2         main position of the serial equalizer
-``STEP_ACQ``           ``0x8873``      same
-``STEP_TRK``           ``0x6651``      same
-``COMMIT_INTVL``       4               16        the errors come from the committed set, so a
-                                                 long interval delays the gradient and adds
-                                                 misadjustment
-``TIMING_GAIN``        ``0xE3C2``      same
-``PHASE_STEP``         1               same
-``CAL_WORDS``          2048            same
-``CAL_SHIFT``          14              12        a correction has an rms error of 0.6 LSB at
-                                                 12 and 0.2 LSB at 14, and a trim of 1 on a
-                                                 channel without offset costs up to 0.4 dB
-``SEQ_LEN_OFFSET``     256             same
-``SEQ_LEN_TIMING``     0               2048      the loop acquires during the next step, and
-                                                 2^21 symbols are only 13,107 words at 160
-                                                 lanes
-``SEQ_LEN_FFE``        10240 (FFE),    4096      see below
-                       0 (DFE)
-``SEQ_LEN_DFE``        10240           2048      see below
-``GATE_THRESH``        2               4         taps of magnitude 2 to 3 are needed at 2 km
-                                                 and 3 km
-``GATE_CTRL``          ``EN`` = 1      0         gating in tracking
-``GATE_PERIOD``        256             64        keeps 1,024 updates between releases with
-                                                 the shorter commit interval
-``LEVEL_INITs``        -300, -100,     -384,     the AGC of the channel places the outer
-                       100, 300        -128,     level near 300 z LSB
-                                       128, 384
-``THRESH_INITj``       -200, 0, 200    -256, 0,  midpoints of the levels above
-                                       256
-=====================  ==============  ========  ==============================================
+The following table gives the words of each step from the cold start, read
+from ``SEQ_STATE`` during traced runs. The steps take the same words at both
+sizes, and 2^21 symbols are 13,107 words at 160 lanes and 104,858 words at
+20 lanes.
 
-In ``lq_eq_dfe`` the FFE step is skipped. When the FFE adapts alone first,
-the tap after the main tap takes the first post-cursor, and the DFE step then
-moves it to h1 only slowly, because both cancel the same cursor and differ
-only in the noise that the tap enhances. With h1 adapting from the start, h1
-takes the cursor. At 160 lanes the calibration of the OFFSET step, the
-equalizer step and the start of TRACK all fit in the 13,107 words of 2^21
-symbols.
+======  ==================  ==============================  ==============================
+Step    Length              Words from cold, ``lq_eq_ffe``  Words from cold, ``lq_eq_dfe``
+======  ==================  ==============================  ==============================
+OFFSET  ``CAL_WORDS`` run   0 to 2,112                      0 to 2,112
+TIMING  ``SEQ_LEN_TIMING``  2,112 to 2,368                  2,112 to 2,368
+FFE     ``SEQ_LEN_FFE``     2,368 to 10,560                 2,368 to 10,560
+DFE     ``SEQ_LEN_DFE``     skipped                         10,560 to 12,608
+TRACK   until the freeze    from 10,560                     from 12,608
+======  ==================  ==============================  ==============================
+
+The OFFSET step ends with its calibration run, which at 160 lanes makes one
+correction per sub-ADC and two amplitude measurements. At 20 lanes the run
+completes no calibration block, so the trims stay at 0, but it measures the
+amplitude and seeds the levels in the same way.
 
 3. Convergence
 ==============
@@ -125,44 +117,91 @@ at the end of the window.
 -----------
 
 The following table gives the results of ``converge`` (LANES = 160) and
-``converge20`` (LANES = 20). SNR is in dB, the ratio is block SER over serial
-SER, and the gated taps are those at the freeze. Every run
-matched the datapath model in every word and ended with both rail bits at 0,
-and the phase code stayed at 63 or 64 in every window.
+``converge20`` (LANES = 20) with every register at reset except
+``MAIN_POS``. SNR is in dB, the ratio is block SER over serial SER, and the
+gated taps and the phase code are those at the freeze. Every run matched the
+datapath model in every word and ended with both rail bits at 0.
 
-=======  =============  ==============  ========  =========  =========  ==========  =====  =====  ======
-Channel  Variant        Target          Block dB  Serial dB  Block SER  Serial SER  Ratio  Gated  Result
-=======  =============  ==============  ========  =========  =========  ==========  =====  =====  ======
-b2b      ``lq_eq_ffe``  ``converge``    18.44     18.60      1.36e-4    9.82e-5     1.38   10     pass
-500m     ``lq_eq_ffe``  ``converge``    18.56     18.73      1.12e-4    8.65e-5     1.29   10     pass
-2km      ``lq_eq_ffe``  ``converge``    18.52     18.61      1.23e-4    1.07e-4     1.14   8      pass
-3km      ``lq_eq_ffe``  ``converge``    18.10     18.78      2.75e-4    9.11e-5     3.02   7      FAIL
-b2b      ``lq_eq_dfe``  ``converge``    18.39     18.59      1.52e-4    9.78e-5     1.56   11     pass
-500m     ``lq_eq_dfe``  ``converge``    18.55     18.73      1.20e-4    8.27e-5     1.45   11     pass
-2km      ``lq_eq_dfe``  ``converge``    18.46     18.72      1.53e-4    9.99e-5     1.53   9      pass
-3km      ``lq_eq_dfe``  ``converge``    18.44     19.12      2.34e-4    1.05e-4     2.22   11     FAIL
-b2b      ``lq_eq_ffe``  ``converge20``  18.40     18.60      1.50e-4    9.82e-5     1.53   12     pass
-500m     ``lq_eq_ffe``  ``converge20``  18.66     18.73      9.75e-5    8.66e-5     1.13   10     pass
-2km      ``lq_eq_ffe``  ``converge20``  18.44     18.61      1.39e-4    1.07e-4     1.29   8      pass
-3km      ``lq_eq_ffe``  ``converge20``  18.46     18.78      1.56e-4    9.11e-5     1.71   6      pass
-b2b      ``lq_eq_dfe``  ``converge20``  18.39     18.59      1.51e-4    9.78e-5     1.54   12     pass
-500m     ``lq_eq_dfe``  ``converge20``  18.60     18.73      1.15e-4    8.27e-5     1.39   11     pass
-2km      ``lq_eq_dfe``  ``converge20``  18.42     18.72      1.60e-4    9.99e-5     1.60   11     pass
-3km      ``lq_eq_dfe``  ``converge20``  18.69     19.12      1.49e-4    1.05e-4     1.42   11     pass
-=======  =============  ==============  ========  =========  =========  ==========  =====  =====  ======
+=======  =============  ==============  ========  =========  =========  ==========  =====  =====  ====  ======
+Channel  Variant        Target          Block dB  Serial dB  Block SER  Serial SER  Ratio  Gated  Code  Result
+=======  =============  ==============  ========  =========  =========  ==========  =====  =====  ====  ======
+b2b      ``lq_eq_ffe``  ``converge``    18.40     18.60      1.39e-4    9.82e-5     1.41   11     66    pass
+500m     ``lq_eq_ffe``  ``converge``    18.49     18.73      1.31e-4    8.65e-5     1.51   10     66    pass
+2km      ``lq_eq_ffe``  ``converge``    18.32     18.61      1.71e-4    1.07e-4     1.59   9      65    pass
+3km      ``lq_eq_ffe``  ``converge``    18.54     18.78      1.28e-4    9.11e-5     1.40   7      65    pass
+b2b      ``lq_eq_dfe``  ``converge``    18.42     18.59      1.33e-4    9.78e-5     1.36   12     63    pass
+500m     ``lq_eq_dfe``  ``converge``    18.54     18.73      1.16e-4    8.27e-5     1.41   11     62    pass
+2km      ``lq_eq_dfe``  ``converge``    18.37     18.72      1.88e-4    9.99e-5     1.88   10     63    pass
+3km      ``lq_eq_dfe``  ``converge``    18.79     19.12      1.66e-4    1.05e-4     1.58   9      63    pass
+b2b      ``lq_eq_ffe``  ``converge20``  18.37     18.60      1.54e-4    9.82e-5     1.57   11     66    pass
+500m     ``lq_eq_ffe``  ``converge20``  18.47     18.73      1.43e-4    8.66e-5     1.65   11     66    pass
+2km      ``lq_eq_ffe``  ``converge20``  18.34     18.61      1.79e-4    1.07e-4     1.67   9      66    pass
+3km      ``lq_eq_ffe``  ``converge20``  18.61     18.78      1.29e-4    9.11e-5     1.41   7      65    pass
+b2b      ``lq_eq_dfe``  ``converge20``  18.44     18.59      1.32e-4    9.78e-5     1.35   12     63    pass
+500m     ``lq_eq_dfe``  ``converge20``  18.54     18.73      1.17e-4    8.27e-5     1.41   12     62    pass
+2km      ``lq_eq_dfe``  ``converge20``  18.48     18.72      1.59e-4    9.99e-5     1.59   11     62    pass
+3km      ``lq_eq_dfe``  ``converge20``  18.68     19.12      1.61e-4    1.05e-4     1.53   9      63    pass
+=======  =============  ==============  ========  =========  =========  ==========  =====  =====  ====  ======
 
-Six of the eight runs at 160 lanes meet the target. At 3 km the FFE misses
-because the calibration of the OFFSET step set two trims to 1 on a channel
-without offset (section 6). With ``CAL_WORDS`` at 0 the same run gives
-18.51 dB and an SER of 1.41e-4 against a limit of 1.82e-4, which passes. The
-DFE misses at 3 km in every setting tried, with a best SNR of 18.52 dB
-against the limit of 18.62 dB at a ``STEP_ACQ`` of ``0x8872``. Part of its
-margin goes to the lock point of timing recovery (section 6), and against
-the serial equalizer at code 64 (18.94 dB) the run is within 0.5 dB.
+Every run meets the target at both sizes. The closest run at 160 lanes is
+the 2 km DFE, 0.15 dB above the SNR limit with an SER ratio of 1.88. The FFE
+locks at code 65 or 66 and the DFE at 62 or 63, as the reset
+``TIMING_BIAS`` of each top places them (section 6.1). At 160 lanes the set
+at the freeze comes from the acquisition steps, because TRACK starts only
+2,547 words (``lq_eq_ffe``) or 499 words (``lq_eq_dfe``) before the freeze
+and updates on one word in 64. At 20 lanes TRACK takes most of the budget.
 
-At 20 lanes the budget of 2^21 symbols is 104,857 words, so TRACK runs for
-most of it, and the calibration of 2048 words completes no block, so the
-trims stay at 0. Every run meets the target.
+3.3 Sub-ADC offsets and reduced swing
+-------------------------------------
+
+``swing`` and ``swing20`` run the measurement of section 3.1 on the 2 km
+channel in two further conditions. In the offset runs the 16 sub-ADCs add the
+fixed offsets -4, 3, 1, -1, -3, 4, 2, 0, -2, -4, 3, 1, -1, -3, 4 and 2 LSB
+(sub-ADC 0 first) to their samples, and the serial equalizer takes its
+samples without them. In the swing runs the signal and the thermal noise are
+scaled together by 0, -6 or -10 dB against the channel's nominal swing, so
+the SNR is kept. There the serial equalizer takes the ADC codes of its own
+samples, rounded and saturated as the block's are, so that both equalizers
+see the same ADC resolution. The swing runs use the channel seed 501 plus the
+channel index, so the 0 dB run is a second draw of the 2 km run of section
+3.2.
+
+The offset runs are made at 160 lanes only, because at 20 lanes the reset
+``CAL_WORDS`` completes no calibration block. ``swing20`` leaves out the
+0 dB run, which differs from ``converge20`` only in its seed, and it takes
+about two minutes on two cores, so it is meant to run in CI beside
+``converge20``. The following table gives the results of ``swing``
+(LANES = 160) and ``swing20`` (LANES = 20), with the columns of section 3.2.
+Every run matched the datapath model in every word and ended with both rail
+bits at 0.
+
+=======  =============  ===========  ========  =========  =========  ==========  =====  =====  ====  ======
+Case     Variant        Target       Block dB  Serial dB  Block SER  Serial SER  Ratio  Gated  Code  Result
+=======  =============  ===========  ========  =========  =========  ==========  =====  =====  ====  ======
+offsets  ``lq_eq_ffe``  ``swing``    18.25     18.61      1.95e-4    1.07e-4     1.81   9      65    pass
+0 dB     ``lq_eq_ffe``  ``swing``    18.29     18.55      1.82e-4    1.25e-4     1.45   9      65    pass
+-6 dB    ``lq_eq_ffe``  ``swing``    18.17     18.39      2.53e-4    1.63e-4     1.55   9      66    pass
+-10 dB   ``lq_eq_ffe``  ``swing``    17.87     18.10      3.66e-4    2.44e-4     1.50   9      66    pass
+offsets  ``lq_eq_dfe``  ``swing``    18.29     18.72      2.14e-4    9.99e-5     2.14   11     63    FAIL
+0 dB     ``lq_eq_dfe``  ``swing``    18.32     18.67      1.98e-4    1.24e-4     1.60   9      63    pass
+-6 dB    ``lq_eq_dfe``  ``swing``    18.17     18.54      2.59e-4    1.37e-4     1.89   9      63    pass
+-10 dB   ``lq_eq_dfe``  ``swing``    17.08     18.29      9.27e-4    2.08e-4     4.45   12     62    FAIL
+-6 dB    ``lq_eq_ffe``  ``swing20``  18.19     18.39      2.26e-4    1.63e-4     1.39   9      65    pass
+-10 dB   ``lq_eq_ffe``  ``swing20``  17.95     18.10      3.11e-4    2.44e-4     1.28   9      65    pass
+-6 dB    ``lq_eq_dfe``  ``swing20``  18.38     18.54      1.93e-4    1.37e-4     1.41   11     62    pass
+-10 dB   ``lq_eq_dfe``  ``swing20``  18.01     18.29      3.16e-4    2.08e-4     1.52   12     62    pass
+=======  =============  ===========  ========  =========  =========  ==========  =====  =====  ====  ======
+
+Both offset runs ended with every trim equal to the offset of its sub-ADC,
+except sub-ADC 3 (offset -1 LSB), whose trim stayed at 0 because its block
+mean lay inside the dead band of 3/4 LSB. The FFE meets the target in every
+case. The DFE misses in two cases at 160 lanes. With offsets its SNR passes
+but its SER is 2.14 times the serial SER, where the same run without offsets
+gives 1.88. At -10 dB it reaches 17.08 dB against a limit of 17.79 dB, with
+h1 at 7 z LSB per unit symbol, while the 20-lane run ends at 8 and passes.
+On the unquantized samples the serial equalizer gives 18.60 dB (FFE) and
+18.71 to 18.72 dB (DFE) at every swing, so the ADC resolution costs the
+reference 0.5 dB and 0.4 dB at -10 dB.
 
 4. Convergence curve
 ====================
@@ -194,33 +233,33 @@ numbers of symbols from cold in the header.
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 Channel  Variant        Equalizer  2^14   2^15   2^16   2^17   2^18   2^19   2^20   2^21
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
-b2b      ``lq_eq_ffe``  block      13.40  13.40  13.40  13.40  13.40  18.39  18.39  18.56
+b2b      ``lq_eq_ffe``  block      13.40  13.40  13.40  13.40  13.40  18.23  18.32  18.44
                         serial     18.54  18.57  18.61  18.62  18.63  18.63  18.63  18.63
-500m     ``lq_eq_ffe``  block      12.55  12.55  12.55  12.55  12.55  18.57  18.55  18.57
+500m     ``lq_eq_ffe``  block      12.55  12.55  12.55  12.55  12.55  18.51  18.51  18.51
                         serial     18.70  18.64  18.69  18.71  18.71  18.71  18.71  18.71
-2km      ``lq_eq_ffe``  block      11.21  11.21  11.21  11.21  11.21  18.44  18.45  18.53
+2km      ``lq_eq_ffe``  block      11.21  11.21  11.21  11.21  11.21  17.36  18.24  18.34
                         serial     18.63  18.60  18.63  18.63  18.64  18.63  18.63  18.63
-3km      ``lq_eq_ffe``  block      11.16  11.16  11.16  11.16  11.16  12.61  18.27  18.19
+3km      ``lq_eq_ffe``  block      11.16  11.16  11.16  11.16  11.16  11.16  18.17  18.61
                         serial     18.81  18.80  18.81  18.81  18.81  18.81  18.82  18.81
-b2b      ``lq_eq_dfe``  block      13.35  13.35  13.35  13.35  13.35  18.24  18.29  18.31
+b2b      ``lq_eq_dfe``  block      13.35  13.35  13.35  13.35  13.35  18.45  18.44  18.55
                         serial     18.47  18.56  18.58  18.61  18.61  18.61  18.61  18.61
-500m     ``lq_eq_dfe``  block      12.51  12.51  12.51  12.51  12.51  18.42  17.88  18.58
+500m     ``lq_eq_dfe``  block      12.51  12.51  12.51  12.51  12.51  18.57  18.61  18.51
                         serial     18.70  18.61  18.69  18.72  18.72  18.72  18.72  18.72
-2km      ``lq_eq_dfe``  block      11.20  11.20  11.20  11.20  11.20  18.28  18.46  18.58
+2km      ``lq_eq_dfe``  block      11.20  11.20  11.20  11.20  11.20  18.44  18.44  18.61
                         serial     18.74  18.71  18.74  18.74  18.75  18.75  18.75  18.74
-3km      ``lq_eq_dfe``  block      11.15  11.15  11.15  11.15  11.15  17.98  18.66  18.56
+3km      ``lq_eq_dfe``  block      11.15  11.15  11.15  11.15  11.15  16.36  18.76  18.82
                         serial     19.13  19.11  19.16  19.15  19.16  19.16  19.16  19.14
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 
-The OFFSET step takes the first 2048 words, which are 2^18.3 symbols at 160
-lanes, and the equalizer stays at its cold start through them. About 1,200
-words into the equalizer step (2^19 symbols) most runs are within 0.3 dB of
-their final SNR, and the 3 km FFE is there by 2^20 symbols. The serial
-equalizer, which trains on known symbols and updates on every symbol, is
-within 0.15 dB of its final SNR at 2^14 symbols. A frozen set is evaluated
-at one phase code, so a point can fall below its neighbours (500m DFE at
-2^20) when the code at the checkpoint differs from the codes the set was
-adapted at.
+The OFFSET step takes the first 2,112 words, which are 2^18.4 symbols at 160
+lanes, and the equalizer stays at its cold start through them. By 2^20
+symbols (4,186 words into the FFE step) every run except the 3 km FFE is
+within 0.2 dB of its value at 2^21, and the 3 km FFE is 0.44 dB below it.
+The serial equalizer, which trains on known symbols and updates on every
+symbol, is within 0.15 dB of its final SNR at 2^14 symbols. A frozen set is
+evaluated at one phase code, so a point can fall below its neighbours when
+the code at the checkpoint differs from the codes at which the set was
+adapted.
 
 The following table gives the same for ``curve20`` (LANES = 20), where a
 word is eight times fewer symbols.
@@ -228,21 +267,21 @@ word is eight times fewer symbols.
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 Channel  Variant        Equalizer  2^14   2^15   2^16   2^17   2^18   2^19   2^20   2^21
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
-b2b      ``lq_eq_ffe``  block      13.40  13.40  18.42  18.49  18.40  18.48  18.48  18.46
+b2b      ``lq_eq_ffe``  block      13.40  13.40  18.29  18.46  18.46  18.46  18.17  18.42
                         serial     18.54  18.57  18.61  18.62  18.63  18.63  18.63  18.63
-500m     ``lq_eq_ffe``  block      12.55  12.55  18.59  18.55  18.58  18.66  18.66  18.66
+500m     ``lq_eq_ffe``  block      12.55  12.55  18.50  18.50  18.55  18.54  18.39  18.48
                         serial     18.70  18.64  18.69  18.71  18.71  18.71  18.71  18.71
-2km      ``lq_eq_ffe``  block      11.21  11.21  18.49  18.37  18.49  18.51  18.51  18.55
+2km      ``lq_eq_ffe``  block      11.21  11.21  17.24  18.16  18.32  18.43  18.48  18.21
                         serial     18.63  18.60  18.63  18.63  18.64  18.63  18.63  18.63
-3km      ``lq_eq_ffe``  block      11.16  11.16  12.61  18.21  18.64  18.59  18.60  18.64
+3km      ``lq_eq_ffe``  block      11.16  11.16  11.39  18.57  18.55  18.55  18.56  18.64
                         serial     18.81  18.80  18.81  18.81  18.81  18.81  18.82  18.81
-b2b      ``lq_eq_dfe``  block      13.35  13.35  18.33  18.22  18.41  18.44  18.37  18.44
+b2b      ``lq_eq_dfe``  block      13.35  13.35  18.48  18.26  18.47  18.48  18.46  18.54
                         serial     18.47  18.56  18.58  18.61  18.61  18.61  18.61  18.61
-500m     ``lq_eq_dfe``  block      12.51  12.51  18.38  18.32  18.57  18.59  18.55  18.61
+500m     ``lq_eq_dfe``  block      12.51  12.51  18.43  18.54  18.58  18.55  18.60  18.59
                         serial     18.70  18.61  18.69  18.72  18.72  18.72  18.72  18.72
-2km      ``lq_eq_dfe``  block      11.20  11.20  18.47  18.24  18.53  18.52  18.52  18.46
+2km      ``lq_eq_dfe``  block      11.20  11.20  18.35  18.20  18.52  18.42  18.45  18.54
                         serial     18.74  18.71  18.74  18.74  18.75  18.75  18.75  18.74
-3km      ``lq_eq_dfe``  block      11.15  11.15  17.66  18.51  18.51  18.81  18.72  18.81
+3km      ``lq_eq_dfe``  block      11.15  11.15  16.83  18.67  18.47  18.72  18.47  18.84
                         serial     19.13  19.11  19.16  19.15  19.16  19.16  19.16  19.14
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 
@@ -276,7 +315,7 @@ first counted word. Then adaptation runs with every group in the mode of the
 case, the timing loop is held, and the 4096 words are counted. The cases are:
 
 * acquisition, with ``GATE_CTRL.EN`` at 0, so no tap is gated,
-* tracking with the ``GATE_THRESH`` of section 2 (the converged state),
+* tracking with the reset ``GATE_THRESH`` (the converged state),
 * tracking with exactly the four smallest taps gated. The first commit
   writes those taps as 0 and every other zero tap as 1, with a
   ``GATE_THRESH`` of 1, so that only the four are flagged. The second
@@ -299,59 +338,104 @@ replay.
 =======  =============  =============  ===========  ========  =====  =====  ==========  =====  ======
 Channel  Variant        Target         Acquisition  Tracking  Gated  Ratio  Four gated  Ratio  Result
 =======  =============  =============  ===========  ========  =====  =====  ==========  =====  ======
-b2b      ``lq_eq_ffe``  ``toggles``    10.042       5.388     10     0.536  5.392       0.537  pass
-500m     ``lq_eq_ffe``  ``toggles``    10.034       5.389     10     0.537  5.393       0.537  pass
-2km      ``lq_eq_ffe``  ``toggles``    10.032       5.388     8      0.537  5.392       0.537  pass
-3km      ``lq_eq_ffe``  ``toggles``    10.003       5.378     7      0.538  5.379       0.538  pass
-b2b      ``lq_eq_dfe``  ``toggles``    10.160       5.389     11     0.530  5.390       0.531  pass
-500m     ``lq_eq_dfe``  ``toggles``    10.161       5.391     11     0.531  5.393       0.531  pass
-2km      ``lq_eq_dfe``  ``toggles``    10.148       5.393     9      0.531  5.392       0.531  pass
-3km      ``lq_eq_dfe``  ``toggles``    10.139       5.390     11     0.532  5.393       0.532  pass
-b2b      ``lq_eq_ffe``  ``toggles20``  44.566       8.088     12     0.181  8.115       0.182  pass
-500m     ``lq_eq_ffe``  ``toggles20``  44.615       8.087     10     0.181  8.111       0.182  pass
-2km      ``lq_eq_ffe``  ``toggles20``  44.515       8.100     8      0.182  8.123       0.182  pass
-3km      ``lq_eq_ffe``  ``toggles20``  44.355       8.114     6      0.183  8.128       0.183  pass
-b2b      ``lq_eq_dfe``  ``toggles20``  45.480       8.111     12     0.178  8.136       0.179  pass
-500m     ``lq_eq_dfe``  ``toggles20``  45.424       8.103     11     0.178  8.133       0.179  pass
-2km      ``lq_eq_dfe``  ``toggles20``  45.500       8.110     11     0.178  8.141       0.179  pass
-3km      ``lq_eq_dfe``  ``toggles20``  45.415       8.116     11     0.179  8.143       0.179  pass
+b2b      ``lq_eq_ffe``  ``toggles``    9.995        5.388     11     0.539  5.391       0.539  pass
+500m     ``lq_eq_ffe``  ``toggles``    9.994        5.388     10     0.539  5.391       0.539  pass
+2km      ``lq_eq_ffe``  ``toggles``    9.992        5.389     9      0.539  5.391       0.540  pass
+3km      ``lq_eq_ffe``  ``toggles``    9.974        5.384     7      0.540  5.386       0.540  pass
+b2b      ``lq_eq_dfe``  ``toggles``    10.116       5.387     12     0.533  5.394       0.533  pass
+500m     ``lq_eq_dfe``  ``toggles``    10.123       5.391     11     0.533  5.395       0.533  pass
+2km      ``lq_eq_dfe``  ``toggles``    10.109       5.391     10     0.533  5.394       0.534  pass
+3km      ``lq_eq_dfe``  ``toggles``    10.093       5.390     9      0.534  5.391       0.534  pass
+b2b      ``lq_eq_ffe``  ``toggles20``  44.504       8.071     11     0.181  8.100       0.182  pass
+500m     ``lq_eq_ffe``  ``toggles20``  44.528       8.098     11     0.182  8.131       0.183  pass
+2km      ``lq_eq_ffe``  ``toggles20``  44.382       8.091     9      0.182  8.118       0.183  pass
+3km      ``lq_eq_ffe``  ``toggles20``  44.334       8.102     7      0.183  8.115       0.183  pass
+b2b      ``lq_eq_dfe``  ``toggles20``  45.369       8.092     12     0.178  8.124       0.179  pass
+500m     ``lq_eq_dfe``  ``toggles20``  45.414       8.112     12     0.179  8.144       0.179  pass
+2km      ``lq_eq_dfe``  ``toggles20``  45.413       8.119     11     0.179  8.137       0.179  pass
+3km      ``lq_eq_dfe``  ``toggles20``  45.274       8.121     9      0.179  8.151       0.180  pass
 =======  =============  =============  ===========  ========  =====  =====  ==========  =====  ======
 
 Every case meets the limit. At 160 lanes ``lq_ffe`` toggles about 5.4 times
 per symbol in acquisition and 5.3 in tracking, because its z registers and
 history follow the data whatever the taps. ``lq_adapt`` falls from about 4.7
-to 0.08, so the ratio is about 0.53. At 20 lanes the adaptation unit is
-eight times larger per symbol, and the ratio is about 0.18.
+to 0.08, so the ratio is about 0.54. At 20 lanes the adaptation unit toggles
+about 37 times per symbol in acquisition and 0.66 in tracking, and the ratio
+is about 0.18.
 
 6. Observations
 ===============
 
-The following points came out of the runs and bear on the settings of
-section 2.
+6.1 Lock point and timing bias
+------------------------------
 
-* **Calibration on a channel without offset.** One block of 2^14 samples
-  estimates the mean of a sub-ADC with an rms error of about 0.2 LSB, and a
-  trim moves by the rounded estimate. Some sub-ADCs therefore end with a
-  trim of 1 (two of sixteen in the 3 km runs at 160 lanes). The FFE at 3 km
-  amplifies that fixed pattern and loses about 0.4 dB. At a
-  ``CAL_SHIFT`` of 12 the error is twice as large.
-* **Lock point.** The detector locks where the first pre-cursor and
-  post-cursor are equal, at code 63 to 64 on every channel. The serial DFE
-  does best at code 59 at 3 km and gives 18.94 dB at code 64, so 0.19 dB of
-  the 0.5 dB margin goes to the lock point in that case.
-* **h1 against the first post-cursor tap.** Both cancel the same cursor.
-  When the FFE adapts first, the tap takes it, and with the reset step
-  lengths h1 ends at 2 to 4 z LSB where the serial equalizer has 12 to 40. The runs of ``lq_eq_dfe`` therefore skip
-  the FFE step.
-* **Commit interval.** The errors are taken from the committed set, so
-  adaptation sees its own updates only after a commit. At a
-  ``COMMIT_INTVL`` of 16 the 2 km DFE lost 0.27 dB against an interval of 4
-  in otherwise equal runs at 20 lanes.
-* **Release period.** ``GATE_PERIOD`` counts commits and ``GATE_LENGTH``
-  counts updates, so a shorter commit interval lengthens the share of time
-  with the taps released. With an interval of 4 the reset values release the
-  taps for half of the time in tracking, and a period of 256 for a fifth.
-* **Initial levels.** The channel places the outer level near 300 z LSB.
-  With the reset levels and thresholds the 3 km runs at 20 lanes, with the
-  word budget of 160 lanes, ended 0.2 dB (FFE) and 0.5 dB (DFE) lower than
-  with the values of section 2.
+With no bias the detector locks where the first pre-cursor and post-cursor
+are equal, at code 63 or 64 on every channel. The serial DFE does best at
+codes 59 to 63, and the FFE of the block loses on the 3 km channel at code
+63 (18.13 dB and an SER ratio of 2.79 at 160 lanes) although the serial FFE
+differs by only 0.03 dB between codes 63 and 64. The following table gives
+the code at the freeze and the block SNR against ``TIMING_BIAS``, from
+20-lane convergence runs with the bias written before the cold start,
+``STEP_ACQ`` at ``0x8873`` and a window of 2^20 symbols (2^22 at a bias of
+0).
+
+=============  ====  ========  ======  =========  =======  ========  ======  ========  ======
+Variant        Bias  b2b code  b2b dB  500m code  500m dB  2km code  2km dB  3km code  3km dB
+=============  ====  ========  ======  =========  =======  ========  ======  ========  ======
+``lq_eq_ffe``  0     64        18.45   64         18.66    64        18.35   63        18.34
+``lq_eq_ffe``  30    65        18.44   65         18.65    65        18.41   64        18.43
+``lq_eq_ffe``  60    66        18.38   66         18.45    66        18.38   65        18.62
+``lq_eq_ffe``  90    67        18.30   67         18.35    67        18.24   65        18.38
+``lq_eq_dfe``  0     64        18.40   64         18.62    64        18.46   64        18.56
+``lq_eq_dfe``  -50   63        18.43   62         18.54    62        18.45   63        18.63
+``lq_eq_dfe``  -100  61        18.39   61         18.59    61        18.48   62        18.71
+``lq_eq_dfe``  -150  59        18.19   59         18.39    60        18.43   60        18.87
+=============  ====  ========  ======  =========  =======  ========  ======  ========  ======
+
+One step of 30 moves the FFE by about one code, and one of 50 moves the DFE
+by one to two codes. A bias of 90 (FFE) or -150 (DFE) costs the short
+channels more than it gains at 3 km. The reset values are 60 and -50.
+Together with the ``STEP_ACQ`` of section 6.2 they moved the 3 km runs at
+160 lanes from 18.13 dB to 18.54 dB (FFE) and from 18.73 dB to 18.79 dB
+(DFE).
+
+A bias also acts where the loop runs far from the pulse peak. In the
+top-level test ``timing_rail`` of ``lq_eq_ffe``, which moves the lock point
+four codes beyond the low rail by a PHY phase offset, the code stayed
+between 3 and 16 instead of holding at 0, and in ``timing_los_hold`` it
+ended at code 84 against a best code of 64. In
+``timing_status_set_against_clear`` of ``lq_eq_dfe`` the high rail was not
+reached. These tests passed with a bias of 0.
+
+6.2 Acquisition step
+--------------------
+
+At 160 lanes the set at the freeze carries the jitter of the acquisition
+steps. With the FFE step of ``STEP_ACQ`` at 3 the 2 km DFE froze at
+18.33 dB, and at 2 at 18.54 dB, in otherwise equal runs. The 3 km FFE at
+code 63 was 18.13 dB and 18.18 dB with the same two steps, so that loss
+comes from the lock point and not from the step. The reset ``STEP_ACQ`` is
+``0x8872``.
+
+6.3 Calibration and seed
+------------------------
+
+At 160 lanes every trim stayed at 0 on the channels without offset, where
+the calibration without a dead band had set two trims to 1 on the 3 km
+channel. At 2 km ``CAL_AMPL`` read 98, which seeds the levels at -294,
+-98, 98 and 294 z LSB. The FFE then shrinks the eye to about -253, -85, 85
+and 253 z LSB within the first 1,200 words of the FFE step.
+
+6.4 h1 at small swing
+---------------------
+
+h1 is held in z LSB per unit symbol, so at -10 dB its value on the 2 km
+channel is about 7 and one LSB is about 14 % of it. At 160 lanes the DFE
+froze with h1 at 7 and reached 17.08 dB, and the same run with the h1 step
+of ``STEP_ACQ`` at 5 froze with h1 at 8 and reached 18.18 dB, which passes.
+At nominal swing the same step let the FFE tap after the main tap keep
+part of the first post-cursor (-8 to -14 against -3 or -4, with h1 lower by
+4 to 5), and the 2 km and 3 km DFE runs of ``converge`` then missed
+(18.23 dB with an SER ratio of 2.21, and 18.46 dB against a limit of
+18.62 dB). The reset value therefore keeps the h1 step at 7. An h1 step of 6
+left h1 at 7 at -10 dB (17.49 dB).
