@@ -31,7 +31,8 @@ lq-netlist:
 # ----------------------------------------------------------------------------
 # eqcheck refuses inputs in its working folder, so they go one folder down.
 # An x or undriven net that the reference findings name may take any value
-# (golden_x: dont_care); the job says so in its pass line.
+# (golden_x: dont_care); the job says so in its pass line. Reset is held for
+# 8 clocks, the count for which gatesyn picks power-up values.
 EQ_LOOSE = ^(x|undriven|full_case|parallel_case)$$
 
 .PHONY: lq-eqcheck
@@ -51,6 +52,8 @@ lq-eqcheck:
 	  echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
 	  echo "liberty_files: [$${libs%, }]"; \
 	  echo "mode: replace"; \
+	  echo "reset: {rst_n: 0}"; \
+	  echo "reset_cycles: 8"; \
 	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \

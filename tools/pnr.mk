@@ -41,9 +41,10 @@ tool-pnr:
 	    note "$$(python3 syn/pnr/pnr_check.py $$top $$work/reports/asap7/$$top/base)"; \
 	    \
 	    if $$flow lq-eqcheck >$$work/eqcheck.log 2>&1; then \
-	      note "PASS eqcheck $$top: $$(grep -h -m1 -i 'equivalent' $$out/eq/eqcheck.log)"; \
+	      note "PASS eqcheck $$top: $$(grep -h -m1 'Verdict:' $$out/eq/eqcheck.log | sed 's/.*Verdict: //')"; \
 	    else \
-	      note "FAIL eqcheck $$top: $$(tail -n 1 $$out/eq/eqcheck.log 2>/dev/null) (see $$out/eq)"; \
+	      verdict=$$(grep -h -m1 'Verdict:' $$out/eq/eqcheck.log 2>/dev/null | sed 's/.*Verdict: //'); \
+	      note "FAIL eqcheck $$top: $${verdict:-no verdict} (see $$out/eq)"; \
 	    fi; \
 	  else \
 	    note "FAIL layout $$top: the flow stopped or ran out of time (see $$work/layout.log)"; \
