@@ -730,7 +730,7 @@ in the shipped configuration is given in the following table.
 Top            ``TIMING_BIAS_RESET``
 =============  =====================
 ``lq_eq_ffe``  60
-``lq_eq_dfe``  -50
+``lq_eq_dfe``  -75
 =============  =====================
 
 8.2 Loop

@@ -4,7 +4,7 @@
 
 module lq_eq_dfe #(
     parameter integer LANES             = 160,
-    parameter integer TIMING_BIAS_RESET = -50
+    parameter integer TIMING_BIAS_RESET = -75
 ) (
     clk,
     rst_n,

@@ -179,7 +179,7 @@ constexpr uint32_t kMonWindowReset = 4096;
 constexpr uint32_t kSeqLenReset[4] = {256, 256, 8192, 2048};
 
 // TIMING_BIAS_RESET of lq_eq_ffe and lq_eq_dfe
-constexpr int      kTimingBiasReset[2] = {60, -50};
+constexpr int      kTimingBiasReset[2] = {60, -75};
 
 enum SeqStep { kSeqIdle = 0, kSeqOffset = 1, kSeqTiming = 2, kSeqFfe = 3, kSeqDfe = 4, kSeqTrack = 5 };
 // clang-format on
