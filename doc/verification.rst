@@ -606,3 +606,31 @@ The lines and branches left are the top values of ``SAT_COUNT``, of the
 PRBS error count and of the gate period count (2^16 gated commits), and both
 clips of the timing integral. No test runs long enough to reach them, and
 they are not excluded.
+
+The mutant table holds 35 one-line faults, 19 in control logic and 16 in the
+datapath. Two draws with ``shuf`` added 40 rows, and five rows left the
+table because design changes removed their lines. A row gives the line it
+was drawn on with its old and new text. The fault is applied to that line
+while it holds the old text, and otherwise to the one line of the file that
+does. A surviving fault is either killed by a new test or shown to be
+equivalent, and at most two are waived with a reason in
+``dv/mutants/waivers.tsv``. The last run of ``make mutants`` gave the
+results in the following table.
+
+==========================================  ======  ======  ========
+Catching test                               Faults  Killed  Waived
+==========================================  ======  ======  ========
+Top-level tests, both variants at 20 lanes  22      21      1 (M40)
+Top-level tests, ``lq_eq_ffe`` at 20 lanes  2       2       0
+FFE unit testbench                          3       3       0
+DFE unit testbench                          6       6       0
+Adaptation unit testbench                   2       1       1 (M35)
+All                                         35      33      2
+==========================================  ======  ======  ========
+
+Both waived faults are equivalent. M35 changes the default value of the ring
+read multiplexer, which a slot index of a word in flight never selects,
+because the write slot counts modulo the number of slots. M40 changes the
+step length in the default branch of the sequencer, which serves IDLE, TRACK
+and step codes that the state never takes, and in none of them does a step
+end.
