@@ -129,23 +129,23 @@ b2b      ``lq_eq_ffe``  ``converge``    18.40     18.60      1.39e-4    9.82e-5 
 500m     ``lq_eq_ffe``  ``converge``    18.49     18.73      1.31e-4    8.65e-5     1.51   10     66    pass
 2km      ``lq_eq_ffe``  ``converge``    18.32     18.61      1.71e-4    1.07e-4     1.59   9      65    pass
 3km      ``lq_eq_ffe``  ``converge``    18.54     18.78      1.28e-4    9.11e-5     1.40   7      65    pass
-b2b      ``lq_eq_dfe``  ``converge``    18.42     18.59      1.33e-4    9.78e-5     1.36   12     63    pass
-500m     ``lq_eq_dfe``  ``converge``    18.54     18.73      1.16e-4    8.27e-5     1.41   11     62    pass
-2km      ``lq_eq_dfe``  ``converge``    18.37     18.72      1.88e-4    9.99e-5     1.88   10     63    pass
-3km      ``lq_eq_dfe``  ``converge``    18.79     19.12      1.66e-4    1.05e-4     1.58   9      63    pass
+b2b      ``lq_eq_dfe``  ``converge``    18.48     18.59      1.23e-4    9.78e-5     1.26   12     62    pass
+500m     ``lq_eq_dfe``  ``converge``    18.53     18.73      1.17e-4    8.27e-5     1.42   11     61    pass
+2km      ``lq_eq_dfe``  ``converge``    18.52     18.72      1.40e-4    9.99e-5     1.40   11     62    pass
+3km      ``lq_eq_dfe``  ``converge``    18.85     19.12      1.62e-4    1.05e-4     1.53   9      62    pass
 b2b      ``lq_eq_ffe``  ``converge20``  18.37     18.60      1.54e-4    9.82e-5     1.57   11     66    pass
 500m     ``lq_eq_ffe``  ``converge20``  18.47     18.73      1.43e-4    8.66e-5     1.65   11     66    pass
 2km      ``lq_eq_ffe``  ``converge20``  18.34     18.61      1.79e-4    1.07e-4     1.67   9      66    pass
 3km      ``lq_eq_ffe``  ``converge20``  18.61     18.78      1.29e-4    9.11e-5     1.41   7      65    pass
-b2b      ``lq_eq_dfe``  ``converge20``  18.44     18.59      1.32e-4    9.78e-5     1.35   12     63    pass
-500m     ``lq_eq_dfe``  ``converge20``  18.54     18.73      1.17e-4    8.27e-5     1.41   12     62    pass
-2km      ``lq_eq_dfe``  ``converge20``  18.48     18.72      1.59e-4    9.99e-5     1.59   11     62    pass
-3km      ``lq_eq_dfe``  ``converge20``  18.68     19.12      1.61e-4    1.05e-4     1.53   9      63    pass
+b2b      ``lq_eq_dfe``  ``converge20``  18.44     18.59      1.41e-4    9.78e-5     1.44   12     62    pass
+500m     ``lq_eq_dfe``  ``converge20``  18.55     18.73      1.17e-4    8.27e-5     1.41   12     61    pass
+2km      ``lq_eq_dfe``  ``converge20``  18.54     18.72      1.30e-4    9.99e-5     1.30   11     62    pass
+3km      ``lq_eq_dfe``  ``converge20``  18.79     19.12      1.47e-4    1.05e-4     1.39   10     62    pass
 =======  =============  ==============  ========  =========  =========  ==========  =====  =====  ====  ======
 
 Every run meets the target at both sizes. The closest run at 160 lanes is
-the 2 km DFE, 0.15 dB above the SNR limit with an SER ratio of 1.88. The FFE
-locks at code 65 or 66 and the DFE at 62 or 63, as the reset
+the 2 km FFE, 0.21 dB above the SNR limit with an SER ratio of 1.59. The FFE
+locks at code 65 or 66 and the DFE at 61 or 62, as the reset
 ``TIMING_BIAS`` of each top places them (section 6.1). At 160 lanes the set
 at the freeze comes from the acquisition steps, because TRACK starts only
 2,547 words (``lq_eq_ffe``) or 499 words (``lq_eq_dfe``) before the freeze
@@ -182,26 +182,24 @@ offsets  ``lq_eq_ffe``  ``swing``    18.25     18.61      1.95e-4    1.07e-4    
 0 dB     ``lq_eq_ffe``  ``swing``    18.29     18.55      1.82e-4    1.25e-4     1.45   9      65    pass
 -6 dB    ``lq_eq_ffe``  ``swing``    18.17     18.39      2.53e-4    1.63e-4     1.55   9      66    pass
 -10 dB   ``lq_eq_ffe``  ``swing``    17.87     18.10      3.66e-4    2.44e-4     1.50   9      66    pass
-offsets  ``lq_eq_dfe``  ``swing``    18.29     18.72      2.14e-4    9.99e-5     2.14   11     63    FAIL
-0 dB     ``lq_eq_dfe``  ``swing``    18.32     18.67      1.98e-4    1.24e-4     1.60   9      63    pass
--6 dB    ``lq_eq_dfe``  ``swing``    18.17     18.54      2.59e-4    1.37e-4     1.89   9      63    pass
--10 dB   ``lq_eq_dfe``  ``swing``    17.08     18.29      9.27e-4    2.08e-4     4.45   12     62    FAIL
+offsets  ``lq_eq_dfe``  ``swing``    18.54     18.72      1.43e-4    9.99e-5     1.43   10     62    pass
+0 dB     ``lq_eq_dfe``  ``swing``    18.30     18.67      2.12e-4    1.24e-4     1.71   9      62    pass
+-6 dB    ``lq_eq_dfe``  ``swing``    18.18     18.54      2.64e-4    1.37e-4     1.92   9      62    pass
+-10 dB   ``lq_eq_dfe``  ``swing``    17.40     18.29      6.92e-4    2.08e-4     3.33   12     62    FAIL
 -6 dB    ``lq_eq_ffe``  ``swing20``  18.19     18.39      2.26e-4    1.63e-4     1.39   9      65    pass
 -10 dB   ``lq_eq_ffe``  ``swing20``  17.95     18.10      3.11e-4    2.44e-4     1.28   9      65    pass
--6 dB    ``lq_eq_dfe``  ``swing20``  18.38     18.54      1.93e-4    1.37e-4     1.41   11     62    pass
--10 dB   ``lq_eq_dfe``  ``swing20``  18.01     18.29      3.16e-4    2.08e-4     1.52   12     62    pass
+-6 dB    ``lq_eq_dfe``  ``swing20``  18.41     18.54      1.79e-4    1.37e-4     1.30   12     62    pass
+-10 dB   ``lq_eq_dfe``  ``swing20``  18.17     18.29      2.70e-4    2.08e-4     1.30   12     61    pass
 =======  =============  ===========  ========  =========  =========  ==========  =====  =====  ====  ======
 
 Both offset runs ended with every trim equal to the offset of its sub-ADC,
 except sub-ADC 3 (offset -1 LSB), whose trim stayed at 0 because its block
-mean lay inside the dead band of 3/4 LSB. The FFE meets the target in every
-case. The DFE misses in two cases at 160 lanes. With offsets its SNR passes
-but its SER is 2.14 times the serial SER, where the same run without offsets
-gives 1.88. At -10 dB it reaches 17.08 dB against a limit of 17.79 dB, with
-h1 at 7 z LSB per unit symbol, while the 20-lane run ends at 8 and passes.
-On the unquantized samples the serial equalizer gives 18.60 dB (FFE) and
-18.71 to 18.72 dB (DFE) at every swing, so the ADC resolution costs the
-reference 0.5 dB and 0.4 dB at -10 dB.
+mean lay inside the dead band of 3/4 LSB. Every case meets the target except
+the DFE at -10 dB and 160 lanes, which reaches 17.40 dB against a limit of
+17.79 dB with an SER 3.33 times the serial SER (section 6.4). The same case
+passes at 20 lanes. On the unquantized samples the serial equalizer gives
+18.60 dB (FFE) and 18.71 to 18.72 dB (DFE) at every swing, so the ADC
+resolution costs the reference 0.5 dB and 0.4 dB at -10 dB.
 
 4. Convergence curve
 ====================
@@ -241,20 +239,21 @@ b2b      ``lq_eq_ffe``  block      13.40  13.40  13.40  13.40  13.40  18.23  18.
                         serial     18.63  18.60  18.63  18.63  18.64  18.63  18.63  18.63
 3km      ``lq_eq_ffe``  block      11.16  11.16  11.16  11.16  11.16  11.16  18.17  18.61
                         serial     18.81  18.80  18.81  18.81  18.81  18.81  18.82  18.81
-b2b      ``lq_eq_dfe``  block      13.35  13.35  13.35  13.35  13.35  18.45  18.44  18.55
+b2b      ``lq_eq_dfe``  block      13.35  13.35  13.35  13.35  13.35  18.33  18.26  18.50
                         serial     18.47  18.56  18.58  18.61  18.61  18.61  18.61  18.61
-500m     ``lq_eq_dfe``  block      12.51  12.51  12.51  12.51  12.51  18.57  18.61  18.51
+500m     ``lq_eq_dfe``  block      12.51  12.51  12.51  12.51  12.51  18.57  18.57  18.47
                         serial     18.70  18.61  18.69  18.72  18.72  18.72  18.72  18.72
-2km      ``lq_eq_dfe``  block      11.20  11.20  11.20  11.20  11.20  18.44  18.44  18.61
+2km      ``lq_eq_dfe``  block      11.20  11.20  11.20  11.20  11.20  18.42  18.49  18.60
                         serial     18.74  18.71  18.74  18.74  18.75  18.75  18.75  18.74
-3km      ``lq_eq_dfe``  block      11.15  11.15  11.15  11.15  11.15  16.36  18.76  18.82
+3km      ``lq_eq_dfe``  block      11.15  11.15  11.15  11.15  11.15  16.43  18.82  18.89
                         serial     19.13  19.11  19.16  19.15  19.16  19.16  19.16  19.14
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 
 The OFFSET step takes the first 2,112 words, which are 2^18.4 symbols at 160
 lanes, and the equalizer stays at its cold start through them. By 2^20
-symbols (4,186 words into the FFE step) every run except the 3 km FFE is
-within 0.2 dB of its value at 2^21, and the 3 km FFE is 0.44 dB below it.
+symbols (4,186 words into the FFE step) every run except the 3 km FFE and
+the b2b DFE is within 0.2 dB of its value at 2^21, and those two are 0.44 dB
+and 0.24 dB below it.
 The serial equalizer, which trains on known symbols and updates on every
 symbol, is within 0.15 dB of its final SNR at 2^14 symbols. A frozen set is
 evaluated at one phase code, so a point can fall below its neighbours when
@@ -275,13 +274,13 @@ b2b      ``lq_eq_ffe``  block      13.40  13.40  18.29  18.46  18.46  18.46  18.
                         serial     18.63  18.60  18.63  18.63  18.64  18.63  18.63  18.63
 3km      ``lq_eq_ffe``  block      11.16  11.16  11.39  18.57  18.55  18.55  18.56  18.64
                         serial     18.81  18.80  18.81  18.81  18.81  18.81  18.82  18.81
-b2b      ``lq_eq_dfe``  block      13.35  13.35  18.48  18.26  18.47  18.48  18.46  18.54
+b2b      ``lq_eq_dfe``  block      13.35  13.35  18.41  17.93  18.40  18.50  18.50  18.54
                         serial     18.47  18.56  18.58  18.61  18.61  18.61  18.61  18.61
-500m     ``lq_eq_dfe``  block      12.51  12.51  18.43  18.54  18.58  18.55  18.60  18.59
+500m     ``lq_eq_dfe``  block      12.51  12.51  17.93  18.63  18.61  18.60  18.60  18.47
                         serial     18.70  18.61  18.69  18.72  18.72  18.72  18.72  18.72
-2km      ``lq_eq_dfe``  block      11.20  11.20  18.35  18.20  18.52  18.42  18.45  18.54
+2km      ``lq_eq_dfe``  block      11.20  11.20  18.49  18.54  18.63  18.56  18.56  18.58
                         serial     18.74  18.71  18.74  18.74  18.75  18.75  18.75  18.74
-3km      ``lq_eq_dfe``  block      11.15  11.15  16.83  18.67  18.47  18.72  18.47  18.84
+3km      ``lq_eq_dfe``  block      11.15  11.15  16.93  18.86  18.89  18.94  18.84  18.85
                         serial     19.13  19.11  19.16  19.15  19.16  19.16  19.16  19.14
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 
@@ -342,24 +341,24 @@ b2b      ``lq_eq_ffe``  ``toggles``    9.995        5.388     11     0.539  5.39
 500m     ``lq_eq_ffe``  ``toggles``    9.994        5.388     10     0.539  5.391       0.539  pass
 2km      ``lq_eq_ffe``  ``toggles``    9.992        5.389     9      0.539  5.391       0.540  pass
 3km      ``lq_eq_ffe``  ``toggles``    9.974        5.384     7      0.540  5.386       0.540  pass
-b2b      ``lq_eq_dfe``  ``toggles``    10.116       5.387     12     0.533  5.394       0.533  pass
-500m     ``lq_eq_dfe``  ``toggles``    10.123       5.391     11     0.533  5.395       0.533  pass
-2km      ``lq_eq_dfe``  ``toggles``    10.109       5.391     10     0.533  5.394       0.534  pass
-3km      ``lq_eq_dfe``  ``toggles``    10.093       5.390     9      0.534  5.391       0.534  pass
+b2b      ``lq_eq_dfe``  ``toggles``    10.121       5.389     12     0.532  5.394       0.533  pass
+500m     ``lq_eq_dfe``  ``toggles``    10.128       5.391     11     0.532  5.393       0.532  pass
+2km      ``lq_eq_dfe``  ``toggles``    10.116       5.395     11     0.533  5.394       0.533  pass
+3km      ``lq_eq_dfe``  ``toggles``    10.088       5.386     9      0.534  5.391       0.534  pass
 b2b      ``lq_eq_ffe``  ``toggles20``  44.504       8.071     11     0.181  8.100       0.182  pass
 500m     ``lq_eq_ffe``  ``toggles20``  44.528       8.098     11     0.182  8.131       0.183  pass
 2km      ``lq_eq_ffe``  ``toggles20``  44.382       8.091     9      0.182  8.118       0.183  pass
 3km      ``lq_eq_ffe``  ``toggles20``  44.334       8.102     7      0.183  8.115       0.183  pass
-b2b      ``lq_eq_dfe``  ``toggles20``  45.369       8.092     12     0.178  8.124       0.179  pass
-500m     ``lq_eq_dfe``  ``toggles20``  45.414       8.112     12     0.179  8.144       0.179  pass
-2km      ``lq_eq_dfe``  ``toggles20``  45.413       8.119     11     0.179  8.137       0.179  pass
-3km      ``lq_eq_dfe``  ``toggles20``  45.274       8.121     9      0.179  8.151       0.180  pass
+b2b      ``lq_eq_dfe``  ``toggles20``  45.356       8.093     12     0.178  8.130       0.179  pass
+500m     ``lq_eq_dfe``  ``toggles20``  45.481       8.107     12     0.178  8.142       0.179  pass
+2km      ``lq_eq_dfe``  ``toggles20``  45.420       8.109     11     0.179  8.144       0.179  pass
+3km      ``lq_eq_dfe``  ``toggles20``  45.219       8.111     10     0.179  8.138       0.180  pass
 =======  =============  =============  ===========  ========  =====  =====  ==========  =====  ======
 
 Every case meets the limit. At 160 lanes ``lq_ffe`` toggles about 5.4 times
 per symbol in acquisition and 5.3 in tracking, because its z registers and
 history follow the data whatever the taps. ``lq_adapt`` falls from about 4.7
-to 0.08, so the ratio is about 0.54. At 20 lanes the adaptation unit toggles
+to 0.08, so the ratio is 0.53 to 0.54. At 20 lanes the adaptation unit toggles
 about 37 times per symbol in acquisition and 0.66 in tracking, and the ratio
 is about 0.18.
 
@@ -394,18 +393,20 @@ Variant        Bias  b2b code  b2b dB  500m code  500m dB  2km code  2km dB  3km
 
 One step of 30 moves the FFE by about one code, and one of 50 moves the DFE
 by one to two codes. A bias of 90 (FFE) or -150 (DFE) costs the short
-channels more than it gains at 3 km. The reset values are 60 and -50.
-Together with the ``STEP_ACQ`` of section 6.2 they moved the 3 km runs at
-160 lanes from 18.13 dB to 18.54 dB (FFE) and from 18.73 dB to 18.79 dB
-(DFE).
+channels more than it gains at 3 km. The reset values are 60 (FFE) and -75
+(DFE). With -50 the DFE locked at code 63 on the 2 km channel at 160 lanes,
+and the offset run of section 3.3 missed with an SER 2.14 times the serial
+SER. With -75 it locks at 62, and the ratio of that run is 1.43.
+Together with the ``STEP_ACQ`` of section 6.2 the reset values moved the
+3 km runs at 160 lanes from 18.13 dB to 18.54 dB (FFE) and from 18.73 dB to
+18.85 dB (DFE).
 
-A bias also acts where the loop runs far from the pulse peak. In the
-top-level test ``timing_rail`` of ``lq_eq_ffe``, which moves the lock point
-four codes beyond the low rail by a PHY phase offset, the code stayed
-between 3 and 16 instead of holding at 0, and in ``timing_los_hold`` it
-ended at code 84 against a best code of 64. In
-``timing_status_set_against_clear`` of ``lq_eq_dfe`` the high rail was not
-reached. These tests passed with a bias of 0.
+A bias also acts where the loop runs far from the pulse peak. With the reset
+bias of 60, the top-level test ``timing_rail`` of ``lq_eq_ffe``, which moves
+the lock point four codes beyond the low rail by a PHY phase offset, saw the
+code stay between 3 and 16 instead of holding at 0, and in
+``timing_los_hold`` the code ended at 84 against a best code of 64. The rail
+and hold tests therefore clear ``TIMING_BIAS``.
 
 6.2 Acquisition step
 --------------------
@@ -426,16 +427,33 @@ channel. At 2 km ``CAL_AMPL`` read 98, which seeds the levels at -294,
 -98, 98 and 294 z LSB. The FFE then shrinks the eye to about -253, -85, 85
 and 253 z LSB within the first 1,200 words of the FFE step.
 
-6.4 h1 at small swing
----------------------
+6.4 DFE at small swing
+----------------------
 
 h1 is held in z LSB per unit symbol, so at -10 dB its value on the 2 km
-channel is about 7 and one LSB is about 14 % of it. At 160 lanes the DFE
-froze with h1 at 7 and reached 17.08 dB, and the same run with the h1 step
-of ``STEP_ACQ`` at 5 froze with h1 at 8 and reached 18.18 dB, which passes.
-At nominal swing the same step let the FFE tap after the main tap keep
-part of the first post-cursor (-8 to -14 against -3 or -4, with h1 lower by
-4 to 5), and the 2 km and 3 km DFE runs of ``converge`` then missed
-(18.23 dB with an SER ratio of 2.21, and 18.46 dB against a limit of
-18.62 dB). The reset value therefore keeps the h1 step at 7. An h1 step of 6
-left h1 at 7 at -10 dB (17.49 dB).
+channel is about 8, and one LSB is about 12 % of it. The following table
+gives the first post-cursor terms at the freeze of the -10 dB DFE runs, whose
+limit is 17.79 dB, where c(P+1) is the FFE tap after the main tap. The runs
+other than ``swing`` and ``swing20`` wrote the values in the Settings column
+before the cold start.
+
+==============  =====  ============================================  ==  ======  =====  ========  ======
+Target          LANES  Settings                                      h1  c(P+1)  Gated  Block dB  Result
+==============  =====  ============================================  ==  ======  =====  ========  ======
+``swing``       160    reset values                                  8   0       12     17.40     FAIL
+``swing20``     20     reset values                                  9   0       12     18.17     pass
+``swing`` case  160    ``TIMING_BIAS`` -50                           7   0       12     17.08     FAIL
+``swing`` case  160    ``TIMING_BIAS`` -50, ``STEP_ACQ`` ``0x8862``  7   -2      10     17.49     FAIL
+``swing`` case  160    ``TIMING_BIAS`` -50, ``STEP_ACQ`` ``0x8852``  8   -3      9      18.18     pass
+==============  =====  ============================================  ==  ======  =====  ========  ======
+
+The runs that pass end with h1 at 9, or at 8 with c(P+1) at -3, and those
+that miss end with h1 at 7 or 8 and c(P+1) at 0 or -2. At 160 lanes TRACK
+starts 499 words before the freeze and updates on one word in 64, so h1 has
+little time to take over the share of a tap that tracking gates, while at
+20 lanes it has most of the budget. An h1 step of 5 let c(P+1) keep part of
+the first post-cursor at nominal swing as well (-8 to -14 against -3 or -4,
+with h1 lower by 4 to 5), and at a bias of -50 the 2 km and 3 km DFE
+convergence runs at 160 lanes then missed (18.23 dB with an SER ratio of
+2.21, and 18.46 dB against a limit of 18.62 dB). The reset value therefore
+keeps the h1 step at 7.
