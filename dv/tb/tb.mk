@@ -56,6 +56,7 @@ $(TB_DIR)/$(1)/Vtop.mk: $(TB_RTL) rtl/$(2).f
 	@mkdir -p $(TB_DIR)/$(1)
 	$(VERILATOR) $(TB_VFLAGS) $(5) -f rtl/$(2).f -f rtl/lq_sva.f --top-module $(2) -GLANES=$(3) \
 	  -Mdir $(TB_DIR)/$(1) > $(TB_DIR)/$(1)/verilate.log 2>&1 || (tail -n 20 $(TB_DIR)/$(1)/verilate.log; exit 1)
+	@touch $$@
 
 $(TB_DIR)/$(1)/libVtop.a: $(TB_DIR)/$(1)/Vtop.mk
 	$(MAKE) -s -C $(TB_DIR)/$(1) -f Vtop.mk -j $(TB_JOBS) $(TB_MKFLAGS) libVtop.a libverilated.a \
