@@ -231,10 +231,13 @@ section 6 Tests, unless another section is given.
      - medium
      - With a signal more than about 5.5 dB below the default level scale,
        levels and thresholds lock in a two-level fixed point.
-     - None in the design. The supported range is stated in
-       `Known issues <known_issues.rst>`__, section 3 Limitations, and
-       software sets ``LEVEL_INITs`` and ``THRESH_INITj`` for other swings.
-     - Not tested.
+     - Levels and thresholds are seeded from the amplitude measured during
+       calibration (`Interface <interface.rst>`__, section 7.7 Seed from the
+       measured amplitude).
+     - ``cal_ampl_seed``, ``make swing`` and ``make swing20`` at 0, -6 and
+       -10 dB (`Results <results.rst>`__, section 3.3). The -10 dB run of
+       ``lq_eq_dfe`` at 160 lanes misses and is listed in `Known issues
+       <known_issues.rst>`__, section 2.
    * - T7
      - medium
      - Counters compared for equality never fired after a register was

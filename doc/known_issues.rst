@@ -34,22 +34,19 @@ current RTL. A failing test stays in the suite until the design is fixed.
 ==========================  ======================================================
 Test or target              Failing case
 ==========================  ======================================================
-``converge``, 3 km,         SNR 18.10 dB against a limit of 18.28 dB and SER
-``lq_eq_ffe``, 160 lanes    2.75e-4 against 1.82e-4. The calibration of the
-                            OFFSET step left two trims at 1 on a channel without
-                            offset, and the FFE amplifies that pattern. With
-                            ``CAL_WORDS`` at 0 the same run passes (18.51 dB,
-                            1.41e-4).
-``converge``, 3 km,         Best of nine settings 18.52 dB against a limit of
-``lq_eq_dfe``, 160 lanes    18.62 dB, and SER 2.34e-4 against 2.11e-4 with the
-                            settings of the datasheet. Timing recovery locks at
-                            code 64 where the serial equalizer does best at 59,
-                            which costs 0.19 dB of the margin.
+``swing``, 2 km at -10 dB,  SNR 17.40 dB against a limit of 17.79 dB, and SER
+``lq_eq_dfe``, 160 lanes    6.92e-4 against 4.16e-4. At the freeze h1 is 8 z LSB
+                            and the FFE tap after the main tap is gated at 0.
+                            The 20-lane run of the same case has h1 at 9 and
+                            passes. An h1 acquisition step of 5 passes this case
+                            (18.18 dB) but makes the 2 km and 3 km DFE runs of
+                            ``converge`` miss.
 ==========================  ======================================================
 
-Both misses follow two rounds of tuning of the settings and remain open. The
-other six runs at 160 lanes and all eight at 20 lanes meet the target
-(`Results <results.rst>`__, section 3).
+This miss follows two rounds of tuning of the reset values and remains open.
+Every run of ``converge`` and ``converge20``, the other seven runs of
+``swing`` and the four runs of ``swing20`` meet the target (`Results
+<results.rst>`__, section 3).
 
 3. Limitations
 ==============
@@ -57,56 +54,38 @@ other six runs at 160 lanes and all eight at 20 lanes meet the target
 The following weaknesses were found by reasoning, review or the tests and
 are left as they are in this release.
 
-* Levels and thresholds start from ``LEVEL_INITs`` and ``THRESH_INITj``.
-  With a signal more than about 5.5 dB below the level scale of the reset
-  values, they can settle in a fixed point with two levels, because no sample
-  reaches the outer thresholds. Software must set the initial values for
-  such swings. The channel model holds its swing at the reset scale, and
-  this case is not tested.
-* The timing detector is decision directed, so it pulls in only about six
-  codes while the equalizer is unadapted. On the 3 km channel, starting every
-  adaptation group together with timing recovery from cold locked the loop
-  one UI early. The sequencer's order (levels and timing first, then the
-  FFE) locks on every channel, and software that runs the loop by itself
-  must keep that order.
-* One correction of the offset calibration has an rms error of about 0.6 LSB
-  on full-swing PAM4 traffic at the reset ``CAL_SHIFT``, so a trim ends 2
-  LSB from the offset in about 1 % of sub-ADCs. The calibration tests use a
-  swing and a shift at which the 1 LSB bound holds on their seeds. Rounding
-  the block mean also turns a zero offset into a trim of 1 in a few percent
-  of sub-ADCs, which costs about 0.4 dB at 3 km.
-* The reset values of ``COMMIT_INTVL``, ``GATE_PERIOD``, ``GATE_THRESH``,
-  ``CAL_SHIFT``, ``LEVEL_INITs``, ``THRESH_INITj`` and the sequencer step
-  lengths are not the values with which the convergence runs were measured.
-  The runs write the values of `Results <results.rst>`__, section 2, before
-  the cold start, and software must do the same.
-* In ``lq_eq_dfe`` the FFE step lets the first post-cursor tap take the
-  cursor that h1 should cancel, and the DFE step moves it to h1 only slowly.
-  The convergence runs therefore set the FFE step length to 0, so that h1
-  adapts from the start.
-* At 20 lanes the calibration of 2048 words completes no block at the
-  ``CAL_SHIFT`` of the convergence runs, so ``converge20`` does not exercise
-  calibration.
-* The model applies writes of ``LOS_ON`` and ``LOS_OFF`` at once, while the
-  specification lets a window that ends within four cycles of the write use
-  either value. A test that writes them under traffic can report a false
-  ``los`` mismatch, so the tests write them only while the stream is idle.
-* Bring-up with real sub-ADC offsets is not compared bit for bit, because
-  the model stops predicting once a trim moves while the sequencer runs. The
-  sequencer tests use ``CAL_SHIFT`` 14 so that no trim moves.
-* A simulation that starts from a random state can report a checker failure
-  at the first clock edge, because a flop whose asynchronous reset is already
-  low at time zero sees no reset edge before that clock. The tests report
-  these as notes and count every failure after the first edge.
-* For a lane count whose tenth is not a power of two, an out-of-range
-  adaptation lane select gives y_hat 0 in ``lq_slicer`` but wraps in
-  ``lq_dfe``. Adaptation produces only selects in range, so no shipped size
-  reaches this.
+* Every bring-up seeds the levels and thresholds from ``CAL_AMPL``. The
+  convergence target was measured down to 10 dB below the nominal swing, on
+  the 2 km channel only. Below about 13 dB ``los`` stays 1 with the reset
+  ``LOS_LEVEL`` and ``LOS_OFF``, and a calibration run made on a dark input
+  seeds levels near 0 until the next bring-up.
+* At 10 dB below the nominal swing h1 is about 8 z LSB, so one LSB of h1 is
+  12 % of its value.
+* The timing detector is decision directed, so it pulls in only a few codes
+  while the equalizer is unadapted, and the reset ``TIMING_BIAS`` (60 in
+  ``lq_eq_ffe``, -75 in ``lq_eq_dfe``) makes that range uneven. On the b2b
+  channel ``lq_eq_ffe`` returns from 12 codes below to 4 codes above its lock
+  point, and a loop started outside that range can settle short of a rail.
+  The sequencer's order (levels and timing first, then the FFE) locks on
+  every channel, and software that runs the loop by itself must keep that
+  order or clear ``TIMING_BIAS``.
+* At the reset ``CAL_SHIFT`` a calibration run of the reset ``CAL_WORDS``
+  makes one correction per sub-ADC at 160 lanes. The dead band of 3/4 LSB can
+  leave a sub-ADC with an offset near 1 LSB at a trim of 0 (sub-ADC 3 of the
+  offset runs of ``swing``), and an offset of the order of the inner PAM4
+  level leaves a residual that only a second run removes, because clipped
+  samples bias the mean (`Design review <design_review.rst>`__, case U4).
+* A ``CAL_SHIFT`` below 4 at 160 lanes makes corrections larger than twice
+  the offset, and the trims oscillate. The value is not refused.
+* At 20 lanes the calibration of the reset ``CAL_WORDS`` completes no block,
+  so ``converge20`` and ``swing20`` do not exercise the trims. The offset runs
+  are made at 160 lanes only, and the top-level calibration tests write a
+  larger ``CAL_WORDS``.
 * ``SAT_COUNT`` holding at ``0xFFFFFFFF`` and a PRBS error count above
   2^32 are not simulated, because they need about 2^32 samples.
 * At 20 lanes the selected windows of neighbouring adaptation lanes overlap,
   and synthesis merges most of the capture ring, so the reduced size
   understates the ring's share of the full-size block.
-* ``lq_core.v`` holds about 645 lines without comments, above the split
+* ``lq_core.v`` holds about 670 lines without comments, above the split
   guideline of about 600. Nearly all of them are port connections of the
   unit instances.
