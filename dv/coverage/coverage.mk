@@ -6,7 +6,9 @@ COV_DIR     := $(BUILD)/coverage
 COV_CONFIGS ?= covffe20 covdfe20
 COV_SEED    ?= 1
 COV_LIMIT   ?= 90
-COV_FLAGS   := --coverage-line --coverage-user
+# The simulator otherwise skips a run whose sources were saved unchanged and
+# leaves Vtop.mk older than them, so the binary would never count as built.
+COV_FLAGS   := --coverage-line --coverage-user --no-skip-identical
 COV_DEFINES := -DLQ_COVERAGE
 
 .PHONY: coverage

@@ -207,7 +207,8 @@ def cover_summary(data, configs, named, report):
     # A point counts as hit when every variant that has it hits it
     merged = sum(1 for name in names
                  if all(hits[config][name] for config in configs if name in hits[config]))
-    verdict = "PASS" if names and merged == len(names) else "FAIL"
+    complete = all(hits[config] for config in configs)
+    verdict = "PASS" if complete and names and merged == len(names) else "FAIL"
     status |= verdict == "FAIL"
     print(f"{verdict} cover points merged {merged} of {len(names)}")
 
