@@ -147,7 +147,8 @@ RunResult run_block(const channel_model::ChannelParams& params, double noise_lsb
   }
   if (harness.apb_read(LQ_REG_STATUS) & (1u << LQ_STATUS_DP_RESET)) run.problem = "datapath still in reset";
 
-  // Shadow set and commit
+  // Shadow set and commit, ungated so that the set applies as written
+  write(LQ_REG_GATE_CTRL, 0);
   for (int i = 0; i < lq::kTaps; ++i) write(LQ_REG_SHADOW_C0 + 4 * i, static_cast<uint32_t>(set.coef[i]));
   if (kDfe) write(LQ_REG_SHADOW_H1, static_cast<uint32_t>(set.h1));
   for (int j = 0; j < lq::kThr; ++j) write(LQ_REG_SHADOW_T0 + 4 * j, static_cast<uint32_t>(set.thr[j]));

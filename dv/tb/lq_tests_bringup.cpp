@@ -16,6 +16,9 @@ namespace {
 constexpr int kOffsets[kSubAdc] = {-4, 3, -1, 2, 0, -3, 4, 1, -2, 0, 3, -4, 1, -1, 2, 4};
 
 // Words that hold one block of 2^shift samples per sub-ADC, with a margin
+// Words of a run after which CAL_AMPL holds an estimate
+constexpr int kAmplWords = 1024;
+
 int block_words(const LqBench& bench, int shift) {
   const int per_word = bench.lanes / kSubAdc;
   const int rest = bench.lanes % kSubAdc;
@@ -71,7 +74,8 @@ void fold(LqBench& bench, LqBench& local, const std::string& what) {
 // ============================================================================
 // The sequencer runs OFFSET to TRACK on the closed-loop channel with every
 // sub-ADC off by -4 to +4 LSB. Two blocks of 2^12 samples make the trims move
-// during OFFSET, and a second run started in TRACK moves them again while
+// during OFFSET, in a run of at least 1,024 words so that CAL_AMPL is
+// written, and a second run started in TRACK moves them again while
 // adaptation and timing run. Every word and every read is compared. A block
 // of 2^12 samples estimates a mean to about 0.6 LSB rms, so the trims are
 // held to 2 LSB here; the bound of 1 LSB is for the reset CAL_SHIFT.
@@ -79,7 +83,7 @@ void bringup_offsets(LqBench& bench, const char* channel) {
   start(bench);
   const int shift = 12;
   bench.write_ok(kRegCalShift, shift);
-  bench.write_ok(kRegCalWords, 2 * block_words(bench, shift));
+  bench.write_ok(kRegCalWords, std::max(2 * block_words(bench, shift), kAmplWords));
   bench.write_ok(kRegIrqEnable, (1u << kIrqSeqDone) | (1u << kIrqCalDone));
   std::copy(kOffsets, kOffsets + kSubAdc, bench.offset);
   const channel_model::NoiseLevel& level = open_link(bench, channel, 4, 1.0, 61);
