@@ -457,3 +457,75 @@ with h1 lower by 4 to 5), and at a bias of -50 the 2 km and 3 km DFE
 convergence runs at 160 lanes then missed (18.23 dB with an SER ratio of
 2.21, and 18.46 dB against a limit of 18.62 dB). The reset value therefore
 keeps the h1 step at 7.
+
+7. Layout at reduced size
+=========================
+
+Both variants are placed and routed whole at 20 lanes (``make pnr``), from one
+set of layout settings (``syn/pnr/config.mk``) and the constraints of the
+shipped block (``syn/lq_eq.sdc``). The netlist is synthesized for the ASAP7 RVT
+cells at the slow corner and taken through the OpenROAD flow scripts to a
+routed and filled layout. The core is filled to 50 %, and the die is square
+(164.7 um for ``lq_eq_ffe`` and 174.3 um for ``lq_eq_dfe``). The tools behind
+each step are given in ``tools/README.rst``.
+
+7.1 Constraints
+---------------
+
+The clock is 3012 ps (332.03 MHz), with an uncertainty of 60 ps for setup and
+20 ps for hold. Every input but ``clk`` and every output has a maximum delay of
+753 ps (a quarter of the period) and a minimum delay of 20 ps. ``rst_n`` is not
+timed at the port, because it is released through the reset synchronizers.
+Timing is signed off after extraction at the slow (WC, ASAP7 SS libraries)
+and the fast corner (BC, ASAP7 FF libraries).
+
+7.2 Results
+-----------
+
+A layout passes when every net is routed, the router reports no DRC
+violation and no setup or hold slack is negative at either corner. The
+following table gives the results of ``make pnr``. Slacks are in ps. Cells
+are logic cells, without fill and tap cells.
+
+=========================  ===============  ===============
+Figure                     ``lq_eq_ffe``    ``lq_eq_dfe``
+=========================  ===============  ===============
+Cells after synthesis      88,049           99,311
+Cells after routing        102,902          113,920
+Cell area (um2)            14,084.7         15,703.1
+Setup slack, WC            310.2            258.8
+Hold slack, WC             53.0             51.5
+Setup slack, BC            905.9            869.2
+Hold slack, BC             14.0             11.0
+Router DRC violations      0                0
+Unrouted nets              0                0
+Routed netlist vs RTL      undecided        undecided
+Netlist reset from X       pass             pass
+Netlist test               pass             pass
+=========================  ===============  ===============
+
+The netlist test is ``traffic_random`` of the top-level harness, run on the
+synthesized netlist against the model. In the reset test every flop starts
+unknown, and ``dec_valid``, ``irq``, ``los``, ``phase_code``, ``pready``,
+``pslverr`` and ``prdata`` (idle bus) are known for 64 cycles after reset is
+released. The equivalence check of the routed netlists ended undecided on
+both variants, which counts as a failure (`Known issues <known_issues.rst>`__,
+section 2).
+
+7.3 Full-size synthesis
+-----------------------
+
+The full-size block (160 lanes) is synthesized and timed at the slow corner
+(``make synth``), with the results in the following table. The slacks are
+synthesis estimates, because the full-size block is not laid out.
+
+=============  =========  =========  ===========  ==============
+Variant        Cells      Registers  Area (um2)   Setup slack
+=============  =========  =========  ===========  ==============
+``lq_eq_ffe``  432,064    16,303     63,217.2     16 ps
+``lq_eq_dfe``  491,172    24,204     71,337.6     17 ps
+=============  =========  =========  ===========  ==============
+
+Synthesis spends the clock's spare time on area, so the small margin does not
+mark a slow path. The latest path runs in ``lq_ffe`` from the registered
+operand enables (``ffe_copy_enable_i2``) to ``ffe_z_f1``.
