@@ -366,7 +366,9 @@ fanout out of the path.
 
 Synthesis runs at LANES = 160 (``make synth``) and meets the clock by the
 estimate of the synthesis tool for both variants, with the capture ring built
-from registers. Place and route is planned at the reduced size LANES = 20
-from the same configuration and constraints and has not been run. The design contains no RAM macro and no clock gate cell. The
+from registers. Place and route runs at the reduced size LANES = 20 from the
+same configuration and constraints (``make pnr``), with the results in
+`Results <results.rst>`__, section 7. The design contains no RAM macro and
+no clock gate cell. The
 asynchronous reset is released through ``lq_reset_sync``, the only
 synchronizer.
