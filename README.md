@@ -40,17 +40,22 @@ itself from a cold start and then drops to a low-activity tracking mode.
 - Look-ahead DFE with a parallel-prefix composition of selection maps and a
   carry into the next word (`lq_eq_dfe`).
 - Per-sub-ADC offset trim for 16 interleaved sub-ADCs with a mean-based
-  calibration engine, saturation counter and loss-of-signal detection.
+  calibration engine (3/4 LSB dead band) that also measures the signal
+  amplitude, saturation counter and loss-of-signal detection.
 - Sign-error LMS adaptation of the FFE taps, h1, three thresholds and four
   levels on ten rotating lanes, every word in acquisition and every 64th
   word in tracking, with 22-bit saturating accumulators, atomic commits and
-  tap gating with periodic release.
+  tap gating with periodic release. Levels and thresholds are seeded from the
+  measured amplitude, so bring-up needs no knowledge of the swing.
 - Mueller-Muller timing recovery on the trimmed samples with a second-order
-  loop and a step-limited 7-bit phase code.
+  loop, a step-limited 7-bit phase code and a detector bias, scaled by the
+  amplitude, that sets each variant's lock point.
 - Monitor with per-level error power, a 64-bin histogram and a PRBS31
   checker with error counter.
 - Bring-up sequencer (offset, timing, FFE, DFE, tracking) with restart after
   loss of signal, APB3 register port with zero wait states and interrupts.
+  The block converges from the register reset values; software writes only
+  the main tap position and starts the sequencer.
 
 ## Build and test
 
@@ -62,21 +67,24 @@ flow is described in [tools/README.rst](tools/README.rst).
 make lint      # Verilator -Wall and slang, both variants, 160 and 20 lanes
 make test      # unit testbenches and top-level tests against the model
 make elab      # elaboration by synthesis: latches, loops, undriven nets
-make formal    # DFE proof and commit and tag proof
+make formal    # proofs: DFE prefix, commits and tags, adaptation tokens, sequencer, APB
 make mutants   # deliberate one-line RTL faults, each against its test
 make coverage  # line and branch coverage of the RTL by the top-level tests
 make converge  # convergence target on the four channels, 160 lanes
+make swing     # 2 km with sub-ADC offsets and at reduced swing, 160 lanes
 make curve     # SNR against symbols from cold, block and serial equalizer
 make toggles   # register toggles of tracking against acquisition
 make channels  # fixed-coefficient runs on the four channels
-make synth     # synthesis of both variants for ASAP7
+make synth     # synthesis of both variants for ASAP7, 160 lanes
+make pnr       # layout of both variants at 20 lanes, netlist checks
 ```
 
 Every build goes into `build/`. Each test program ends with a line
 `N passed, N failed`. Continuous integration runs `.ci/run`, which calls
-`make lint test elab formal mutants coverage` and sums the results.
-`converge`, `curve`, `toggles` and `synth` run outside it, because they take
-longer than its budget at the shipped size.
+`make lint test elab formal mutants coverage converge20 swing20 toggles20`
+and sums the results. `converge`, `swing`, `curve`, `toggles` and `synth`
+run outside it at the shipped size of 160 lanes, and `pnr` runs outside it
+at 20 lanes, the reduced size at which both variants are laid out whole.
 
 ## Documents
 
@@ -87,31 +95,36 @@ known issues.
 ## Results
 
 The following figures were measured on the current RTL. Each row names the
-make target that measured it.
+make target that measured it and the lane count.
 
 | Result                                                | Target                      | Value                                                              |
 |-------------------------------------------------------|-----------------------------|--------------------------------------------------------------------|
 | Lint, both variants at 160 and 20 lanes               | `make lint`                 | clean (Verilator `-Wall`, slang as Verilog-2005)                   |
-| Top-level tests, 4 builds, seeds 1 and 2              | `make test`                 | 453 passed, 0 failed, model self-check included                    |
+| Top-level tests, 160 and 20 lanes, seeds 1 and 2      | `make test`                 | 545 passed, 0 failed, model self-check included                    |
+| Top-level tests in the second simulator, 20 lanes     | `make test`                 | 75 and 77 passed, 0 failed                                         |
 | FFE, DFE and adaptation unit testbenches              | `make test`                 | all pass at 160 and 20 lanes (DFE also at 8)                       |
 | Latency `lq_eq_ffe` with P-symbol tail (limit 10)     | `make test`                 | 6 cycles (5 per word on gapped streams)                            |
 | Latency `lq_eq_dfe` with P-symbol tail (limit 16)     | `make test`                 | 9 cycles (8 per word on gapped streams)                            |
-| DFE prefix against the serial recursion               | `make formal`               | proved by k-induction (depth 6) at 8 and at 20 lanes               |
-| Commit and tag rules of the coefficient sets          | `make formal`               | proved by k-induction (depth 4)                                    |
+| Proofs at 8 and 20 lanes                              | `make formal`               | 19 of 19 tasks pass (DFE prefix, commits and tags, adaptation tokens and commits, sequencer bound and restart, APB) |
 | Elaboration: latches, loops, undriven nets            | `make elab`                 | none, both variants at 160 and 20 lanes                            |
-| One-line RTL faults caught by their tests             | `make mutants`              | 35 of 37 killed, 2 waived as equivalent                            |
-| Line and branch coverage of the RTL, 20 lanes         | `make coverage`             | 90.9 % of lines, 90.6 % of branches (limit 90 %)                   |
-| Convergence from cold within 2^21 symbols, 160 lanes  | `make converge`             | 6 of 8 runs meet the target, 3 km misses in both variants          |
-| Convergence from cold within 2^21 symbols, 20 lanes   | `make converge20`           | 8 of 8 runs meet the target                                        |
-| Tracking toggles against acquisition (limit 60 %)     | `make toggles`              | 53.0 % to 53.8 % at 160 lanes, every channel and four gated taps   |
+| One-line RTL faults caught by their tests             | `make mutants`              | 33 of 35 killed, 2 waived as equivalent                            |
+| Line and branch coverage of the RTL, 20 lanes         | `make coverage`             | `lq_eq_ffe` 99.9 % and 98.9 %, `lq_eq_dfe` 99.9 % and 99.0 % (limit 90 %), 41 of 41 cover points |
+| Convergence from reset values within 2^21 symbols     | `make converge`             | 8 of 8 runs meet the target at 160 lanes                           |
+| Convergence from reset values, 20 lanes               | `make converge20`           | 8 of 8                                                             |
+| 2 km with offsets and at 0, -6 and -10 dB swing       | `make swing`                | 7 of 8 at 160 lanes, `lq_eq_dfe` misses at -10 dB                  |
+| -6 and -10 dB swing, 20 lanes                         | `make swing20`              | 4 of 4                                                             |
+| Tracking toggles against acquisition (limit 60 %)     | `make toggles`              | 53.2 % to 54.0 % at 160 lanes, every channel and four gated taps   |
 | Tracking toggles against acquisition, 20 lanes        | `make toggles20`            | 17.8 % to 18.3 %                                                   |
 | Fixed-coefficient SNR loss against serial, 20 lanes   | `make channels`             | 0.02 to 0.15 dB                                                    |
-| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | `lq_eq_ffe` 430,870 cells, `lq_eq_dfe` 489,315 cells, clock met by 15 and 22 ps |
+| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | `lq_eq_ffe` 432,064 cells, `lq_eq_dfe` 491,172 cells, clock met by 16 and 17 ps (estimate) |
+| Layout at 20 lanes, WC and BC corners, 3.012 ns       | `make pnr`                  | both variants routed, 0 DRC, worst setup 258.8 ps, worst hold 11.0 ps |
+| Routed netlists against the RTL, 20 lanes             | `make pnr`                  | undecided on both variants (listed)                                |
+| Synthesized netlist from X and in one test, 20 lanes  | `make pnr`                  | pass, both variants                                                |
 
-The convergence runs, the curve of SNR against symbols and the toggle runs
-are described with every figure in [doc/results.rst](doc/results.rst). They
-program the settings given there before the cold start. The two 3 km misses
-are listed in [doc/known_issues.rst](doc/known_issues.rst).
-
-Timing is the synthesis estimate at the slow corner, before place and route,
-which has not been run ([doc/known_issues.rst](doc/known_issues.rst)).
+The convergence runs, the curve of SNR against symbols, the toggle runs and
+the layout are described with every figure in
+[doc/results.rst](doc/results.rst). The reduced-swing miss and the undecided
+equivalence of the routed netlists are listed in
+[doc/known_issues.rst](doc/known_issues.rst). Timing at 160 lanes is the
+synthesis estimate at the slow corner, because only the 20-lane size is laid
+out.
