@@ -72,7 +72,8 @@ Sequencer       ``lq_seq``          bring-up steps and the effective controls
 Registers       ``lq_regs``,        APB3 slave, register file, interrupts, and the
                 ``lq_regs_adapt``,  adaptation, timing, monitor and sequencer
                 ``lq_regs_mon``     registers on an internal register bus
-Reset           ``lq_reset_sync``   two-flop reset synchronizer
+Reset           ``lq_reset_sync``   two-flop reset synchronizer with a
+                                    synchronous software entry
 Counting        ``lq_popcount``     pipelined population count, shared by the
                                     saturation, loss-of-signal and PRBS counts
 Core, tops      ``lq_core``,        unit instances, reset tree, variant wrappers
@@ -370,5 +371,8 @@ from registers. Place and route runs at the reduced size LANES = 20 from the
 same configuration and constraints (``make pnr``), with the results in
 `Results <results.rst>`__, section 7. The design contains no RAM macro and
 no clock gate cell. The
-asynchronous reset is released through ``lq_reset_sync``, the only
-synchronizer.
+asynchronous reset is released through two ``lq_reset_sync`` instances, the
+only synchronizers: one for the register file and one for the datapath.
+Both are cleared by ``rst_n`` alone; ``CTRL.DP_RESET`` enters the datapath
+one as data, so every asynchronous clear in the block comes from ``rst_n``
+through a synchronizer and no logic drives a clear pin.

@@ -131,25 +131,27 @@ module lq_core #(
   // Resets
   // ---------------------------------------------------------------------------
   wire                     core_rst_n;
-  wire                     core_dp_arst_n;
   wire                     core_dp_rst_n;
   wire                     core_dp_rst_active;
   wire                     reg_ctrl_dp_reset;
+  wire                     reg_ctrl_dp_reset_next;
 
   lq_reset_sync u_reset_sync (
-      .clk   (clk),
-      .arst_n(rst_n),
-      .rst_n (core_rst_n)
+      .clk      (clk),
+      .arst_n   (rst_n),
+      .srst     (1'b0),
+      .srst_next(1'b0),
+      .rst_n    (core_rst_n)
   );
 
-  // The pin reset is used here rather than the synchronized one, so both
-  // synchronizers release on the same edge after a hard reset.
-  assign core_dp_arst_n = rst_n & ~reg_ctrl_dp_reset;
-
+  // The pin reset clears both synchronizers, so they release on the same edge
+  // after a hard reset. CTRL.DP_RESET enters the second one as data.
   lq_reset_sync u_dp_reset_sync (
-      .clk   (clk),
-      .arst_n(core_dp_arst_n),
-      .rst_n (core_dp_rst_n)
+      .clk      (clk),
+      .arst_n   (rst_n),
+      .srst     (reg_ctrl_dp_reset),
+      .srst_next(reg_ctrl_dp_reset_next),
+      .rst_n    (core_dp_rst_n)
   );
 
   assign core_dp_rst_active = ~core_dp_rst_n;
@@ -270,6 +272,7 @@ module lq_core #(
       .pslverr           (pslverr),
       .irq               (irq),
       .reg_ctrl_dp_reset (reg_ctrl_dp_reset),
+      .reg_ctrl_dp_reset_next(reg_ctrl_dp_reset_next),
       .dp_rst_active     (core_dp_rst_active),
       .cfg_los_level     (cfg_los_level),
       .cfg_los_window    (cfg_los_window),

@@ -18,6 +18,7 @@ module lq_regs #(
     pslverr,
     irq,
     reg_ctrl_dp_reset,
+    reg_ctrl_dp_reset_next,
     dp_rst_active,
     cfg_los_level,
     cfg_los_window,
@@ -119,6 +120,7 @@ module lq_regs #(
 
   // Control
   output wire reg_ctrl_dp_reset;
+  output wire reg_ctrl_dp_reset_next;
   input wire dp_rst_active;
 
   // Ingress
@@ -372,7 +374,9 @@ module lq_regs #(
     end
   end
 
+  // The value CTRL.DP_RESET takes at this edge, for the datapath reset
   assign reg_ctrl_dp_reset = ctrl_dp_reset;
+  assign reg_ctrl_dp_reset_next = (apb_write & hit_ctrl) ? pwdata[LQ_CTRL_DP_RESET] : ctrl_dp_reset;
   assign cfg_los_level     = los_level;
   assign cfg_los_window    = los_window;
   assign cfg_los_on        = los_on;

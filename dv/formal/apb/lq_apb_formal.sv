@@ -57,17 +57,22 @@ module lq_apb_formal #(
   wire core_rst_n;
   wire core_dp_rst_n;
   wire reg_ctrl_dp_reset;
+  wire reg_ctrl_dp_reset_next;
 
   lq_reset_sync u_reset_sync (
-      .clk   (clk),
-      .arst_n(rst_n),
-      .rst_n (core_rst_n)
+      .clk      (clk),
+      .arst_n   (rst_n),
+      .srst     (1'b0),
+      .srst_next(1'b0),
+      .rst_n    (core_rst_n)
   );
 
   lq_reset_sync u_dp_reset_sync (
-      .clk   (clk),
-      .arst_n(rst_n & ~reg_ctrl_dp_reset),
-      .rst_n (core_dp_rst_n)
+      .clk      (clk),
+      .arst_n   (rst_n),
+      .srst     (reg_ctrl_dp_reset),
+      .srst_next(reg_ctrl_dp_reset_next),
+      .rst_n    (core_dp_rst_n)
   );
 
   wire [LQ_DATA_W-1:0] prdata;
@@ -113,6 +118,7 @@ module lq_apb_formal #(
       .pready           (pready),
       .pslverr          (pslverr),
       .reg_ctrl_dp_reset(reg_ctrl_dp_reset),
+      .reg_ctrl_dp_reset_next(reg_ctrl_dp_reset_next),
       .dp_rst_active    (~core_dp_rst_n),
       .reg_trim_wr      (reg_trim_wr),
       .reg_sat_clear    (reg_sat_clear),
