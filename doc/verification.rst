@@ -476,6 +476,26 @@ Test                                 Variant   Covers
                                                a window of 64 on continuous traffic, with values
                                                of 1 to k + 2, ``los`` falling and rising, ``los``
                                                and the interrupts in every cycle
+``dp_reset_shortest``                20        ``CTRL.DP_RESET`` written 1 and 0 in back-to-back
+                                               transfers (access cycles c1 and c0) under traffic,
+                                               the reset from c1 + 1 to the end of c0 + 2, words
+                                               in flight dropped, cold start, ``ACTIVE_C2`` 0 in
+                                               c0 + 3, and in every cycle ``dec_valid``,
+                                               ``pready``, ``STATUS.DP_RESET`` and ``CTRL``
+                                               against reset windows derived from the inputs
+``dp_reset_repeated``                20        0 written over 0 and 1 over 1, a second 1 in c0 + 2
+                                               and in c0 + 3 of a shortest pulse, release counted
+                                               from the final 0, ``ACTIVE_C2`` and ``SHADOW_C2``
+                                               read in the reset
+``hard_reset_in_dp_reset``           20        ``rst_n`` asserted while ``CTRL.DP_RESET`` is 1 and
+                                               in the cycles after its 0, ``CTRL`` 0 after the
+                                               release, both resets released on the second edge
+                                               after ``rst_n`` rises, ``pready`` in every cycle,
+                                               cold start
+``hard_reset_one_cycle``             20        ``rst_n`` low for one clock under traffic, both
+                                               resets asserted in that cycle and released together,
+                                               an access waiting in the reset and a write whose
+                                               access phase meets ``rst_n``
 ===================================  ========  ====================================================
 
 The unit testbenches run the scenarios in the following table, each on a
