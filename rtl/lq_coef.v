@@ -37,7 +37,8 @@ module lq_coef (
     coef_adp_accept,
     coef_next_coefs,
     coef_next_gated,
-    coef_load
+    coef_load,
+    coef_cold
 );
 
   parameter integer DFE = 1;
@@ -102,11 +103,11 @@ module lq_coef (
   output wire [LQ_COEFS_W-1:0] coef_next_coefs;
   output wire [LQ_TAPS-1:0] coef_next_gated;
   output wire coef_load;
+  output reg coef_cold;
 
   // ==========================================================================
   // Cold start
   // ==========================================================================
-  reg                   coef_cold;
   wire [LQ_COEFS_W-1:0] coef_cold_coefs;
 
   // The cold flag is set through the whole datapath reset and the first

@@ -56,6 +56,7 @@ module lq_regs #(
     coef_shadow_h1,
     coef_shadow_thr,
     coef_shadow_gated,
+    coef_cold,
     coef_pending,
     coef_commit_count,
     reg_prbs_clear,
@@ -160,6 +161,7 @@ module lq_regs #(
   input wire [LQ_COEFS_W-1:0] coef_shadow_coefs;
   input wire [LQ_THRS_W-1:0] coef_shadow_thr;
   input wire [LQ_TAPS-1:0] coef_shadow_gated;
+  input wire coef_cold;
   input wire coef_pending;
   input wire [COUNT_W-1:0] coef_commit_count;
 
@@ -377,16 +379,17 @@ module lq_regs #(
   // The value CTRL.DP_RESET takes at this edge, for the datapath reset
   assign reg_ctrl_dp_reset = ctrl_dp_reset;
   assign reg_ctrl_dp_reset_next = (apb_write & hit_ctrl) ? pwdata[LQ_CTRL_DP_RESET] : ctrl_dp_reset;
-  assign cfg_los_level     = los_level;
-  assign cfg_los_window    = los_window;
-  assign cfg_los_on        = los_on;
-  assign cfg_los_off       = los_off;
-  assign cfg_cal_words     = cal_words;
-  assign cfg_cal_shift     = cal_shift;
-  assign cfg_main_pos      = main_pos;
-  assign cfg_gate_thresh   = gate_thresh;
-  assign cfg_gate_en       = gate_en;
-  assign cfg_thresh_init   = thresh_init;
+
+  assign cfg_los_level   = los_level;
+  assign cfg_los_window  = los_window;
+  assign cfg_los_on      = los_on;
+  assign cfg_los_off     = los_off;
+  assign cfg_cal_words   = cal_words;
+  assign cfg_cal_shift   = cal_shift;
+  assign cfg_main_pos    = main_pos;
+  assign cfg_gate_thresh = gate_thresh;
+  assign cfg_gate_en     = gate_en;
+  assign cfg_thresh_init = thresh_init;
 
   // ---------------------------------------------------------------------------
   // Interrupts
@@ -468,8 +471,11 @@ module lq_regs #(
     (LQ_DATA_W - LQ_STATUS_TIMING_RUN - 1) {1'b0}
   };
 
-  wire [            LQ_H1_W-1:0] active_h1 = coef_set[LQ_SET_H1_LSB+:LQ_H1_W];
-  wire [          LQ_THRS_W-1:0] active_thr = coef_set[LQ_SET_THR_LSB+:LQ_THRS_W];
+  // The sets read as the cold start (shadow) and 0 (active) while the cold
+  // start is loaded, as the set registers have no reset of their own
+  wire [  LQ_H1_W-1:0] shadow_h1 = {LQ_H1_W{~coef_cold}} & coef_shadow_h1;
+  wire [  LQ_H1_W-1:0] active_h1 = {LQ_H1_W{~coef_cold}} & coef_set[LQ_SET_H1_LSB+:LQ_H1_W];
+  wire [LQ_THRS_W-1:0] active_thr = coef_set[LQ_SET_THR_LSB+:LQ_THRS_W];
 
   // Signed fields sign-extended, trim bytes with bit 7 at zero
   wire [TRIM_REGS*LQ_DATA_W-1:0] trim_read;
@@ -486,8 +492,11 @@ module lq_regs #(
     end
 
     for (index = 0; index < LQ_TAPS; index = index + 1) begin : g_coef_read
-      wire [LQ_COEF_W-1:0] shadow = coef_shadow_coefs[index*LQ_COEF_W+:LQ_COEF_W];
-      wire [LQ_COEF_W-1:0] active = coef_coefs[index*LQ_COEF_W+:LQ_COEF_W];
+      localparam [LQ_TAP_W-1:0] TAP_ID = index;
+      wire [LQ_COEF_W-1:0] cold = ({1'b0, main_pos} == TAP_ID) ? LQ_COEF_UNITY[LQ_COEF_W-1:0] :
+          {LQ_COEF_W{1'b0}};
+      wire [LQ_COEF_W-1:0] shadow = coef_cold ? cold : coef_shadow_coefs[index*LQ_COEF_W+:LQ_COEF_W];
+      wire [LQ_COEF_W-1:0] active = {LQ_COEF_W{~coef_cold}} & coef_coefs[index*LQ_COEF_W+:LQ_COEF_W];
       assign shadow_coef_read[index*LQ_DATA_W+:LQ_DATA_W] = {
         {(LQ_DATA_W - LQ_COEF_W) {shadow[LQ_COEF_W-1]}}, shadow
       };
@@ -497,9 +506,9 @@ module lq_regs #(
     end
 
     for (index = 0; index < LQ_THR_N; index = index + 1) begin : g_thr_read
-      wire [LQ_THR_W-1:0] shadow = coef_shadow_thr[index*LQ_THR_W+:LQ_THR_W];
-      wire [LQ_THR_W-1:0] active = active_thr[index*LQ_THR_W+:LQ_THR_W];
       wire [LQ_THR_W-1:0] init = thresh_init[index*LQ_THR_W+:LQ_THR_W];
+      wire [LQ_THR_W-1:0] shadow = coef_cold ? init : coef_shadow_thr[index*LQ_THR_W+:LQ_THR_W];
+      wire [LQ_THR_W-1:0] active = {LQ_THR_W{~coef_cold}} & active_thr[index*LQ_THR_W+:LQ_THR_W];
       assign shadow_thr_read[index*LQ_DATA_W+:LQ_DATA_W] = {
         {(LQ_DATA_W - LQ_THR_W) {shadow[LQ_THR_W-1]}}, shadow
       };
@@ -512,9 +521,7 @@ module lq_regs #(
     end
   endgenerate
 
-  wire [LQ_DATA_W-1:0] shadow_h1_read = {
-    {(LQ_DATA_W - LQ_H1_W) {coef_shadow_h1[LQ_H1_W-1]}}, coef_shadow_h1
-  };
+  wire [LQ_DATA_W-1:0] shadow_h1_read = {{(LQ_DATA_W - LQ_H1_W) {shadow_h1[LQ_H1_W-1]}}, shadow_h1};
   wire [LQ_DATA_W-1:0] active_h1_read = {{(LQ_DATA_W - LQ_H1_W) {active_h1[LQ_H1_W-1]}}, active_h1};
 
   // One-hot select, so the mux is an AND-OR tree
@@ -570,8 +577,9 @@ module lq_regs #(
     read_value[LQ_GATE_THRESH_W-1:0] = read_value[LQ_GATE_THRESH_W-1:0] |
         ({LQ_GATE_THRESH_W{hit_gate_thresh}} & gate_thresh);
     read_value[LQ_GATE_CTRL_EN] = read_value[LQ_GATE_CTRL_EN] | (hit_gate_ctrl & gate_en);
-    read_value[LQ_TAPS-1:0] = read_value[LQ_TAPS-1:0] | ({LQ_TAPS{hit_active_gated}} & coef_gated) |
-        ({LQ_TAPS{hit_shadow_gated}} & coef_shadow_gated);
+    read_value[LQ_TAPS-1:0] = read_value[LQ_TAPS-1:0] |
+        ({LQ_TAPS{hit_active_gated & ~coef_cold}} & coef_gated) |
+        ({LQ_TAPS{hit_shadow_gated & ~coef_cold}} & coef_shadow_gated);
   end
 
   assign prdata = ({LQ_DATA_W{apb_read}} & read_value) | blk_adapt_rdata | blk_mon_rdata;
