@@ -169,6 +169,14 @@ void LqModel::datapath_reset() {
   prbs_unknown_ = false;
 }
 
+// Cold start from MAIN_POS and THRESH_INITj as held now
+LqCoefSet LqModel::cold_set() const {
+  LqCoefSet set;
+  set.coef[regs_.main_pos] = kUnity;
+  for (int j = 0; j < kThr; ++j) set.thr[j] = regs_.thresh_init[j];
+  return set;
+}
+
 void LqModel::cold_start() {
   datapath_.cold_start(regs_.main_pos, regs_.thresh_init);
   shadow_ = datapath_.active();
@@ -193,9 +201,10 @@ void LqModel::eval(const In& in, Out& out) {
   const bool dp_arst_n = in.rst_n && !regs_.ctrl_dp_reset;
   if (!dp_arst_n) dp_sync1_ = dp_sync2_ = false;
   dp_active_ = !dp_sync2_;
+  dp_first_ = !dp_active_ && dp_was_active_;
   if (dp_active_)
     datapath_reset();
-  else if (dp_was_active_)
+  else if (dp_first_)
     cold_start();
   dp_was_active_ = dp_active_;
 
@@ -940,26 +949,32 @@ void LqModel::apb_read(uint32_t addr, Out& out) {
       in_block(addr, kRegShadowT0, kThr) || in_block(addr, kRegActiveC0, kTaps) ||
       (addr == kRegActiveH1 && dfe_) || in_block(addr, kRegActiveT0, kThr) ||
       addr == kRegActiveGated || addr == kRegShadowGated || addr == kRegCommitCount) {
+    // In the reset and the first cycle after it
+    const bool cold = dp || dp_first_;
+    const LqCoefSet zero;
+    const LqCoefSet shadow = cold ? cold_set() : shadow_;
+    const LqCoefSet& active = cold ? zero : visible_active_;
+
     if (in_block(addr, kRegShadowC0, kTaps))
-      value = field(shadow_.coef[(addr - kRegShadowC0) / 4], 9);
+      value = field(shadow.coef[(addr - kRegShadowC0) / 4], 9);
     else if (addr == kRegShadowH1)
-      value = field(shadow_.h1, 9);
+      value = field(shadow.h1, 9);
     else if (in_block(addr, kRegShadowT0, kThr))
-      value = field(shadow_.thr[(addr - kRegShadowT0) / 4], 10);
+      value = field(shadow.thr[(addr - kRegShadowT0) / 4], 10);
     else if (in_block(addr, kRegActiveC0, kTaps)) {
       int i = (addr - kRegActiveC0) / 4;
-      value = field(visible_active_.gated[i] ? 0 : visible_active_.coef[i], 9);
+      value = field(active.gated[i] ? 0 : active.coef[i], 9);
     } else if (addr == kRegActiveH1)
-      value = field(visible_active_.h1, 9);
+      value = field(active.h1, 9);
     else if (in_block(addr, kRegActiveT0, kThr))
-      value = field(visible_active_.thr[(addr - kRegActiveT0) / 4], 10);
+      value = field(active.thr[(addr - kRegActiveT0) / 4], 10);
     else if (addr == kRegActiveGated || addr == kRegShadowGated) {
-      const LqCoefSet& set = addr == kRegActiveGated ? visible_active_ : shadow_;
+      const LqCoefSet& set = addr == kRegActiveGated ? active : shadow;
       for (int i = 0; i < kTaps; ++i)
         if (set.gated[i]) value |= 1u << i;
     } else
-      value = visible_count_;
-    if (dp || loop_unknown_) out.prdata_mask = 0;
+      value = cold ? 0 : visible_count_;
+    if (!cold && loop_unknown_) out.prdata_mask = 0;
     out.prdata = value;
     return;
   }

@@ -817,6 +817,7 @@ class LqModel {
   void hard_reset_registers();
   void datapath_reset();
   void cold_start();
+  LqCoefSet cold_set() const;
   void apb_access(const In& in, Out& out);
   bool apb_write(uint32_t addr, uint32_t data, bool& known);
   void apb_read(uint32_t addr, Out& out);
@@ -850,6 +851,7 @@ class LqModel {
   bool dp_sync1_ = false, dp_sync2_ = false;
   bool dp_active_ = true;
   bool dp_was_active_ = true;
+  bool dp_first_ = false;  // first cycle after the datapath reset
 
   // Interrupts
   uint32_t irq_status_ = 0;

@@ -261,6 +261,146 @@ void test_timing(bool dfe) {
 }
 
 // ----------------------------------------------------------------------------
+// Coefficient reads in and right after the datapath reset
+// ----------------------------------------------------------------------------
+void test_reset_reads(bool dfe) {
+  const std::string tag = dfe ? " dfe" : " ffe";
+  std::mt19937 rng(dfe ? 23 : 19);
+  Driver d(20, dfe);
+  d.reset();
+
+  // Reads a register, in the given access cycle unless it is 0
+  auto expect_read = [&](uint64_t cycle, uint32_t addr, int value, const std::string& name) {
+    const uint32_t data = cycle ? d.read_at(cycle, addr) : d.read(addr);
+    const bool in_cycle = cycle == 0 || d.model.cycle() - 1 == cycle;
+    char detail[96];
+    std::snprintf(detail, sizeof detail, "0x%03X reads 0x%X mask 0x%X in cycle %llu", addr, data,
+                  d.out.prdata_mask, static_cast<unsigned long long>(d.model.cycle() - 1));
+    check(data == static_cast<uint32_t>(value) && d.out.prdata_mask == 0xFFFFFFFFu &&
+              !d.out.pslverr && in_cycle,
+          name + tag, detail);
+  };
+  auto pulse = [&]() {
+    d.write(kRegCtrl, 1);
+    d.write(kRegCtrl, 0);
+    return d.model.cycle() - 1;
+  };
+
+  // Committed set away from the cold start
+  d.write(kRegShadowC0 + 4, 40);
+  d.write(kRegShadowT0, static_cast<uint32_t>(-150));
+  if (dfe) d.write(kRegShadowH1, 5);
+  d.write(kRegCmd, kCmdCommit);
+  d.word(rng);
+  d.idle_until(d.model.cycle() + 4);
+  expect_read(0, kRegActiveC0 + 4, 40, "committed ACTIVE_C1");
+  expect_read(0, kRegCommitCount, 1, "committed COMMIT_COUNT");
+  check(d.read(kRegShadowGated) != 0 && d.read(kRegActiveGated) != 0,
+        "committed set has gated taps" + tag);
+
+  // In the reset, from MAIN_POS and THRESH_INITj as held
+  d.write(kRegMainPos, 3);
+  d.write(kRegThreshInit0 + 4, 17);
+  d.write(kRegCtrl, 1);
+  const uint64_t set = d.model.cycle() - 1;
+  expect_read(set + 2, kRegShadowC0 + 12, kUnity, "SHADOW_C3 in set + 2");
+  expect_read(0, kRegShadowC0 + 8, 0, "SHADOW_C2 in the reset");
+  expect_read(0, kRegShadowC0 + 4, 0, "SHADOW_C1 in the reset");
+  expect_read(0, kRegShadowT0, -200, "SHADOW_T0 in the reset");
+  expect_read(0, kRegShadowT0 + 4, 17, "SHADOW_T1 in the reset");
+  expect_read(0, kRegShadowT0 + 8, 200, "SHADOW_T2 in the reset");
+  expect_read(0, kRegShadowGated, 0, "SHADOW_GATED in the reset");
+  expect_read(0, kRegActiveC0 + 4, 0, "ACTIVE_C1 in the reset");
+  expect_read(0, kRegActiveC0 + 12, 0, "ACTIVE_C3 in the reset");
+  expect_read(0, kRegActiveT0, 0, "ACTIVE_T0 in the reset");
+  expect_read(0, kRegActiveT0 + 8, 0, "ACTIVE_T2 in the reset");
+  expect_read(0, kRegActiveGated, 0, "ACTIVE_GATED in the reset");
+  expect_read(0, kRegCommitCount, 0, "COMMIT_COUNT in the reset");
+  if (dfe) {
+    expect_read(0, kRegShadowH1, 0, "SHADOW_H1 in the reset");
+    expect_read(0, kRegActiveH1, 0, "ACTIVE_H1 in the reset");
+  }
+
+  // Writes in the reset: MAIN_POS and THRESH_INITj act at once, SHADOW_* is refused
+  check(!d.write(kRegMainPos, 4) && !d.write(kRegThreshInit0 + 8, static_cast<uint32_t>(-7)),
+        "MAIN_POS and THRESH_INIT2 written in the reset" + tag);
+  check(d.write(kRegShadowC0, 9), "SHADOW_C0 refused in the reset" + tag);
+  expect_read(0, kRegShadowC0 + 16, kUnity, "SHADOW_C4 after MAIN_POS 4");
+  expect_read(0, kRegShadowC0 + 12, 0, "SHADOW_C3 after MAIN_POS 4");
+  expect_read(0, kRegShadowC0, 0, "SHADOW_C0 after a refused write");
+  expect_read(0, kRegShadowT0 + 8, -7, "SHADOW_T2 after THRESH_INIT2 -7");
+  d.write(kRegCtrl, 0);
+
+  // First cycle after the release, one read per pulse
+  struct FirstRead {
+    uint32_t addr;
+    int value;
+    const char* name;
+  };
+  std::vector<FirstRead> first = {
+      {kRegActiveC0 + 16, 0, "ACTIVE_C4"},     {kRegActiveC0 + 4, 0, "ACTIVE_C1"},
+      {kRegActiveT0, 0, "ACTIVE_T0"},          {kRegActiveT0 + 8, 0, "ACTIVE_T2"},
+      {kRegActiveGated, 0, "ACTIVE_GATED"},    {kRegCommitCount, 0, "COMMIT_COUNT"},
+      {kRegShadowC0 + 16, kUnity, "SHADOW_C4"}, {kRegShadowC0 + 4, 0, "SHADOW_C1"},
+      {kRegShadowT0, -200, "SHADOW_T0"},       {kRegShadowT0 + 8, -7, "SHADOW_T2"},
+      {kRegShadowGated, 0, "SHADOW_GATED"}};
+  if (dfe) {
+    first.push_back({kRegActiveH1, 0, "ACTIVE_H1"});
+    first.push_back({kRegShadowH1, 0, "SHADOW_H1"});
+  }
+  for (const FirstRead& read : first) {
+    const uint64_t c0 = pulse();
+    expect_read(c0 + 3, read.addr, read.value, std::string(read.name) + " in c0 + 3");
+  }
+
+  // Second cycle after the release
+  uint64_t c0 = pulse();
+  expect_read(c0 + 4, kRegActiveC0 + 16, kUnity, "ACTIVE_C4 in c0 + 4");
+  c0 = pulse();
+  expect_read(c0 + 4, kRegActiveT0 + 8, -7, "ACTIVE_T2 in c0 + 4");
+  c0 = pulse();
+  expect_read(c0 + 4, kRegShadowC0 + 16, kUnity, "SHADOW_C4 in c0 + 4");
+
+  // Writes in the first cycle: SHADOW_C0 is taken, MAIN_POS waits for the next cold start
+  c0 = pulse();
+  check(!d.write_at(c0 + 3, kRegShadowC0, 9), "SHADOW_C0 written in c0 + 3" + tag);
+  expect_read(0, kRegShadowC0, 9, "SHADOW_C0 after the write in c0 + 3");
+  expect_read(0, kRegActiveC0, 0, "ACTIVE_C0 after the write in c0 + 3");
+  c0 = pulse();
+  check(!d.write_at(c0 + 3, kRegMainPos, 1), "MAIN_POS written in c0 + 3" + tag);
+  expect_read(0, kRegShadowC0 + 16, kUnity, "SHADOW_C4 held after MAIN_POS 1");
+  expect_read(0, kRegActiveC0 + 16, kUnity, "ACTIVE_C4 held after MAIN_POS 1");
+  expect_read(0, kRegShadowC0 + 4, 0, "SHADOW_C1 before the next cold start");
+  d.write(kRegCtrl, 1);
+  expect_read(0, kRegShadowC0 + 4, kUnity, "SHADOW_C1 in the next reset");
+  expect_read(0, kRegShadowC0 + 16, 0, "SHADOW_C4 in the next reset");
+  d.write(kRegCtrl, 0);
+
+  // Pin reset: the waiting read lands in the first cycle, with register reset values
+  struct PinRead {
+    uint32_t addr;
+    int value;
+    const char* name;
+  };
+  const PinRead pin[] = {{kRegActiveC0 + 8, 0, "ACTIVE_C2"},
+                         {kRegActiveT0 + 8, 0, "ACTIVE_T2"},
+                         {kRegCommitCount, 0, "COMMIT_COUNT"},
+                         {kRegShadowC0 + 8, kUnity, "SHADOW_C2"},
+                         {kRegShadowC0 + 4, 0, "SHADOW_C1"},
+                         {kRegShadowT0 + 8, 200, "SHADOW_T2"}};
+  for (const PinRead& read : pin) {
+    d.idle_until(d.model.cycle() + 10);
+    const uint64_t asserted = d.model.cycle();
+    d.rst_n = false;
+    d.step();
+    d.rst_n = true;
+    expect_read(0, read.addr, read.value, std::string(read.name) + " after rst_n");
+    check(d.model.cycle() - 1 == asserted + 3, std::string(read.name) + " read in release" + tag);
+  }
+  expect_read(0, kRegActiveC0 + 8, kUnity, "ACTIVE_C2 from the second cycle after rst_n");
+}
+
+// ----------------------------------------------------------------------------
 // Calibration converges on the injected offsets
 // ----------------------------------------------------------------------------
 // Words and shift of 0 keep the reset values
@@ -1278,6 +1418,8 @@ int main() {
     for (int lanes : {20, 30, 160}) test_datapath(lanes, dfe, 11 + lanes);
   test_timing(false);
   test_timing(true);
+  test_reset_reads(false);
+  test_reset_reads(true);
   for (bool dfe : {false, true}) {
     test_adapt_cycles(dfe);
     test_timing_cycles(dfe);

@@ -156,6 +156,47 @@ void expect_cold_start(LqBench& bench, const char* what) {
                bench.harness.phase_code());
 }
 
+// One read, checked against the specification and its access cycle
+void expect_read(LqBench& bench, uint32_t addr, int value, uint64_t cycle, const char* what) {
+  const uint32_t seen = bench.read_ok(addr);
+  const uint64_t access = bench.harness.last_access_cycle();
+  bench.expect(seen == static_cast<uint32_t>(value) && access == cycle,
+               "%s: 0x%03X reads 0x%X in cycle %llu, expected 0x%X in cycle %llu", what, addr,
+               seen, number(access), static_cast<uint32_t>(value), number(cycle));
+}
+
+// Coefficient registers while the datapath is in reset, with MAIN_POS at 2
+// and THRESH_INITj at their reset values
+void expect_reset_set(LqBench& bench, const char* what) {
+  const int thresh_init[kThr] = {-200, 0, 200};
+  for (int tap = 0; tap < kTaps; ++tap) {
+    const uint32_t shadow = bench.read_ok(kRegShadowC0 + 4 * tap);
+    const uint32_t active = bench.read_ok(kRegActiveC0 + 4 * tap);
+    bench.expect(shadow == (tap == 2 ? kUnity : 0u) && active == 0,
+                 "%s: SHADOW_C%d 0x%03X, ACTIVE_C%d 0x%03X", what, tap, shadow, tap, active);
+  }
+  for (int j = 0; j < kThr; ++j) {
+    const uint32_t shadow = bench.read_ok(kRegShadowT0 + 4 * j);
+    const uint32_t active = bench.read_ok(kRegActiveT0 + 4 * j);
+    bench.expect(shadow == static_cast<uint32_t>(thresh_init[j]) && active == 0,
+                 "%s: SHADOW_T%d 0x%X, ACTIVE_T%d 0x%X", what, j, shadow, j, active);
+  }
+  if (bench.dfe) {
+    const uint32_t shadow = bench.read_ok(kRegShadowH1);
+    const uint32_t active = bench.read_ok(kRegActiveH1);
+    bench.expect(shadow == 0 && active == 0, "%s: SHADOW_H1 0x%X, ACTIVE_H1 0x%X", what, shadow,
+                 active);
+  }
+  const uint32_t shadow_gated = bench.read_ok(kRegShadowGated);
+  const uint32_t active_gated = bench.read_ok(kRegActiveGated);
+  const uint32_t commits = bench.read_ok(kRegCommitCount);
+  bench.expect(shadow_gated == 0 && active_gated == 0 && commits == 0,
+               "%s: SHADOW_GATED 0x%X, ACTIVE_GATED 0x%X, COMMIT_COUNT %u", what, shadow_gated,
+               active_gated, commits);
+  bench.expect(bench.read_ok(kRegStatus) & kStatusDpReset, "%s: reset released during the reads",
+               what);
+}
+
 void start_traffic(LqBench& bench, double ratio) {
   bench.signal = LqSignal::kPam4;
   bench.valid_ratio = ratio;
@@ -225,6 +266,37 @@ LQ_TEST(dp_reset_shortest, kBoth | kNarrow) {
   bench.run(20);
   expect_cold_start(bench, "third pulse");
 
+  // Coefficient reads in c0 + 2, the last reset cycle, and in c0 + 3 and c0 + 4
+  bench.random_set(2);
+  bench.run(40);
+  bench.write_ok(kRegCtrl, 1);
+  bench.write_ok(kRegCtrl, 0);
+  const uint64_t fourth = bench.harness.last_access_cycle();
+  expect_read(bench, kRegShadowC0 + 8, kUnity, fourth + 2, "fourth pulse");
+  expect_read(bench, kRegActiveT0, -200, fourth + 4, "fourth pulse");
+  bench.random_set(2);
+  bench.run(40);
+  bench.write_ok(kRegCtrl, 1);
+  bench.write_ok(kRegCtrl, 0);
+  const uint64_t fifth = bench.harness.last_access_cycle();
+  bench.run(1);
+  expect_read(bench, kRegActiveT0 + 8, 0, fifth + 3, "fifth pulse");
+  expect_read(bench, kRegShadowT0 + 8, 200, fifth + 5, "fifth pulse");
+  bench.run(20);
+  expect_cold_start(bench, "fifth pulse");
+
+  // Every coefficient register through a longer reset, from c1 + 2
+  bench.random_set(2);
+  bench.run(40);
+  bench.write_ok(kRegCtrl, 1);
+  const uint64_t held = bench.harness.last_access_cycle();
+  expect_read(bench, kRegShadowC0 + 8, kUnity, held + 2, "held reset");
+  expect_read(bench, kRegActiveT0, 0, held + 4, "held reset");
+  expect_reset_set(bench, "held reset");
+  bench.write_ok(kRegCtrl, 0);
+  bench.run(20);
+  expect_cold_start(bench, "held reset");
+
   // Gapped traffic, pulses at random distances
   start_traffic(bench, 0.7);
   for (int pulse = 0; pulse < 12; ++pulse) {
@@ -275,6 +347,19 @@ LQ_TEST(dp_reset_repeated, kBoth | kNarrow) {
   uint32_t shadow = bench.read_ok(kRegShadowC0 + 8);
   bench.expect(active == 0, "ACTIVE_C2 reads 0x%03X in the reset", active);
   bench.expect(shadow == kUnity, "SHADOW_C2 reads 0x%03X in the reset", shadow);
+
+  // MAIN_POS and THRESH_INIT1 written in the reset move the shadow reads at once
+  bench.write_ok(kRegMainPos, 3);
+  bench.write_ok(kRegThreshInit0 + 4, 21);
+  shadow = bench.read_ok(kRegShadowC0 + 12);
+  bench.expect(shadow == kUnity, "SHADOW_C3 reads 0x%03X with MAIN_POS 3", shadow);
+  shadow = bench.read_ok(kRegShadowC0 + 8);
+  bench.expect(shadow == 0, "SHADOW_C2 reads 0x%03X with MAIN_POS 3", shadow);
+  shadow = bench.read_ok(kRegShadowT0 + 4);
+  bench.expect(shadow == 21, "SHADOW_T1 reads 0x%X with THRESH_INIT1 21", shadow);
+  bench.write_ok(kRegMainPos, 2);
+  bench.write_ok(kRegThreshInit0 + 4, 0);
+  expect_reset_set(bench, "1 over 1");
   bench.run(2);
   bench.write_ok(kRegCtrl, 0);
   const uint64_t c0 = bench.harness.last_access_cycle();
