@@ -479,14 +479,17 @@ Test                                 Variant   Covers
 ``dp_reset_shortest``                20        ``CTRL.DP_RESET`` written 1 and 0 in back-to-back
                                                transfers (access cycles c1 and c0) under traffic,
                                                the reset from c1 + 1 to the end of c0 + 2, words
-                                               in flight dropped, cold start, ``ACTIVE_C2`` 0 in
-                                               c0 + 3, and in every cycle ``dec_valid``,
+                                               in flight dropped, cold start, ``SHADOW_C2`` in
+                                               c0 + 2, ``ACTIVE_C2`` and ``ACTIVE_T2`` 0 in
+                                               c0 + 3, every coefficient register read while the
+                                               reset is held, and in every cycle ``dec_valid``,
                                                ``pready``, ``STATUS.DP_RESET`` and ``CTRL``
                                                against reset windows derived from the inputs
 ``dp_reset_repeated``                20        0 written over 0 and 1 over 1, a second 1 in c0 + 2
                                                and in c0 + 3 of a shortest pulse, release counted
-                                               from the final 0, ``ACTIVE_C2`` and ``SHADOW_C2``
-                                               read in the reset
+                                               from the final 0, ``MAIN_POS`` and
+                                               ``THRESH_INIT1`` written in the reset and every
+                                               coefficient register read there
 ``hard_reset_in_dp_reset``           20        ``rst_n`` asserted while ``CTRL.DP_RESET`` is 1 and
                                                in the cycles after its 0, ``CTRL`` 0 after the
                                                release, both resets released on the second edge
@@ -497,6 +500,13 @@ Test                                 Variant   Covers
                                                an access waiting in the reset and a write whose
                                                access phase meets ``rst_n``
 ===================================  ========  ====================================================
+
+The reset tests found that ``ACTIVE_*`` read the cold set, and ``SHADOW_*``
+the set before the reset in the first cycle of a soft reset, where section 6.1
+of the interface specification asks for 0 and the cold start. The register
+file now reads both sets through the cold flag of the coefficient unit, and
+the model compares every coefficient-set read in the reset and in the first
+cycle after it.
 
 The unit testbenches run the scenarios in the following table, each on a
 fixed list of seeds.
