@@ -501,12 +501,11 @@ Test                                 Variant   Covers
                                                access phase meets ``rst_n``
 ===================================  ========  ====================================================
 
-The reset tests found that ``ACTIVE_*`` read the cold set, and ``SHADOW_*``
-the set before the reset in the first cycle of a soft reset, where section 6.1
-of the interface specification asks for 0 and the cold start. The register
-file now reads both sets through the cold flag of the coefficient unit, and
-the model compares every coefficient-set read in the reset and in the first
-cycle after it.
+The reset tests found that ``ACTIVE_*`` read the cold set during the
+datapath reset and in the first cycle after it, where section 6.1 of the
+interface specification asks for 0. The register file now reads both sets
+through the cold flag of the coefficient unit, and the model compares every
+coefficient-set read in the reset and in the first cycle after it.
 
 The unit testbenches run the scenarios in the following table, each on a
 fixed list of seeds.
