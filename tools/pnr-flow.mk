@@ -8,7 +8,7 @@
 
 GATESYN    ?= gatesyn
 EQCHECK    ?= eqcheck
-EQ_WALL    ?= 3600
+EQ_WALL    ?= 1800
 PNR_OUT    ?= $(WORK_HOME)/gatesyn
 EQ_DIR      = $(PNR_OUT)/eq
 
@@ -16,12 +16,14 @@ EQ_DIR      = $(PNR_OUT)/eq
 # Netlist and equivalence reference
 # ----------------------------------------------------------------------------
 # The stages folder guides eqcheck and has to lie below its working folder.
+PNR_SYNTH_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/pnr-synth.tcl
+
 .PHONY: lq-netlist
 lq-netlist:
 	@rm -rf $(PNR_OUT) $(RESULTS_DIR) $(REPORTS_DIR)
 	@mkdir -p $(EQ_DIR)/in $(RESULTS_DIR) $(REPORTS_DIR)
-	SYNTH_GATESYN_STAGES=$(EQ_DIR)/stages $(GATESYN) --orfs -o $(PNR_OUT)/netlist.v \
-	  >$(PNR_OUT)/synth.log 2>&1
+	SYNTH_GATESYN_TCL=$(PNR_SYNTH_TCL) SYNTH_GATESYN_STAGES=$(EQ_DIR)/stages \
+	  $(GATESYN) --orfs -o $(PNR_OUT)/netlist.v >$(PNR_OUT)/synth.log 2>&1
 	cp $(REPORTS_DIR)/synth_stat.txt $(REPORTS_DIR)/synth_estimate.txt $(PNR_OUT)/
 	$(GATESYN) --orfs -ref $(EQ_DIR)/in/ref.v >$(PNR_OUT)/ref.log 2>&1
 	@rm -rf $(RESULTS_DIR) $(REPORTS_DIR)
@@ -29,37 +31,56 @@ lq-netlist:
 # ----------------------------------------------------------------------------
 # Routed netlist against the RTL
 # ----------------------------------------------------------------------------
-# eqcheck refuses inputs in its working folder, so they go one folder down.
-# An x or undriven net that the reference findings name may take any value
-# (golden_x: dont_care); the job says so in its pass line. Reset is held for
-# 8 clocks, the count for which gatesyn picks power-up values.
-EQ_LOOSE = ^(x|undriven|full_case|parallel_case)$$
-
-.PHONY: lq-eqcheck
-lq-eqcheck:
-	@rm -f $(EQ_DIR)/in/final.v $(EQ_DIR)/job.yaml $(EQ_DIR)/report.json
-	cp $(RESULTS_DIR)/6_final.v $(EQ_DIR)/in/final.v
+# Two proofs in a chain. eqcheck refuses inputs in its working folder, so
+# each job reads them from in/ one folder down:
+#   EQ_DIR:        reference of the RTL against the synthesized netlist,
+#                  registers free, guided by the stages, from a reset held
+#                  for 8 clocks
+#   EQ_DIR/routed: synthesized against routed netlist, register by register
+# The first runs with the control rule off. eqcheck finds no partner of its
+# own for a register that drives clears, which both reset synchronizers do;
+# syn/pnr/control_paths.py checks instead that every clock and clear pin of
+# the routed netlist is reached through buffers and inverters only. The
+# second keeps the rule, so the layout adds no pulse.
+.PHONY: lq-eqcheck-jobs lq-eqcheck-rtl lq-eqcheck-routed
+lq-eqcheck-jobs:
+	@rm -rf $(EQ_DIR)/routed $(EQ_DIR)/job.yaml $(EQ_DIR)/report.json $(EQ_DIR)/eqcheck.log
+	@mkdir -p $(EQ_DIR)/routed/in
+	cp $(PNR_OUT)/netlist.v $(EQ_DIR)/in/netlist.v
+	cp $(PNR_OUT)/netlist.v $(EQ_DIR)/routed/in/netlist.v
+	cp $(RESULTS_DIR)/6_final.v $(EQ_DIR)/routed/in/final.v
 	@libs=$$(printf "'%s', " $(WC_LIB_FILES)); \
-	golden_x=free; \
-	if awk '$$1 ~ /$(EQ_LOOSE)/ { found = 1 } END { exit !found }' $(EQ_DIR)/in/ref.v.found; then \
-	  golden_x=dont_care; \
-	fi; \
-	{ \
-	  echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/final.v', 'in/ref.v.boxes']"; \
+	common() { \
 	  echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
 	  echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
 	  echo "liberty_files: [$${libs%, }]"; \
-	  echo "mode: replace"; \
-	  echo "reset: {rst_n: 0}"; \
-	  echo "reset_cycles: 8"; \
-	  echo "golden_x: $$golden_x"; \
-	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
-	  echo "hints: ['stages']"; \
 	  echo "report_json: report.json"; \
 	  echo "threads: $(NUM_CORES)"; \
 	  echo "budget_wall_s: $(EQ_WALL)"; \
-	} >$(EQ_DIR)/job.yaml
+	}; \
+	{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
+	  common; \
+	  echo "mode: replace"; \
+	  echo "reset: {rst_n: 0}"; \
+	  echo "reset_cycles: 8"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "control_rule: off"; \
+	  echo "hints: ['stages']"; \
+	} >$(EQ_DIR)/job.yaml; \
+	{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/netlist.v']"; \
+	  echo "  - ['in/final.v']"; \
+	  common; \
+	} >$(EQ_DIR)/routed/job.yaml
+
+lq-eqcheck-rtl: lq-eqcheck-jobs
 	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml >eqcheck.log 2>&1
+
+lq-eqcheck-routed: lq-eqcheck-jobs
+	cd $(EQ_DIR)/routed && $(EQCHECK) --config job.yaml >eqcheck.log 2>&1
