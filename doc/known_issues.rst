@@ -19,14 +19,6 @@ current RTL. A failing test stays in the suite until the design is fixed.
 ==========================  ======================================================
 Test or target              Failing case
 ==========================  ======================================================
-Equivalence of the routed   Undecided on both variants at 20 lanes. About 2,700
-netlists (``make pnr``)     registers of the RTL find no partner in the routed
-                            netlist, most of them merged or made constant by
-                            synthesis, and the check ran out of its budget
-                            (15 to 50 minutes) in every mode tried. A check of
-                            the RTL against the synthesized netlist alone, and
-                            then of that netlist against the routed one, has not
-                            been completed.
 ``swing``, 2 km at -10 dB,  SNR 17.40 dB against a limit of 17.79 dB, and SER
 ``lq_eq_dfe``, 160 lanes    6.92e-4 against 4.16e-4. At the freeze h1 is 8 z LSB
                             and the FFE tap after the main tap is gated at 0.
@@ -79,6 +71,13 @@ are left as they are in this release.
 * At 20 lanes the selected windows of neighbouring adaptation lanes overlap,
   and synthesis merges most of the capture ring, so the reduced size
   understates the ring's share of the full-size block.
+* The proof of the synthesized netlist against the RTL does not look for
+  pulses on clock and clear nets, because the equivalence tool finds no
+  partner for a reset synchronizer output that drives clears. The clock and
+  clear paths of the routed netlist are checked for buffers and inverters
+  only instead (`Results <results.rst>`__, section 7.2). Recovery and
+  removal at the clear pins are timed by the sign-off analysis of the
+  layout at both corners, not by that check.
 * ``lq_core.v`` holds about 670 lines without comments, above the split
   guideline of about 600. Nearly all of them are port connections of the
   unit instances.

@@ -466,7 +466,7 @@ set of layout settings (``syn/pnr/config.mk``) and the constraints of the
 shipped block (``syn/lq_eq.sdc``). The netlist is synthesized for the ASAP7 RVT
 cells at the slow corner and taken through the OpenROAD flow scripts to a
 routed and filled layout. The core is filled to 50 %, and the die is square
-(164.7 um for ``lq_eq_ffe`` and 174.3 um for ``lq_eq_dfe``). The tools behind
+(164.9 um for ``lq_eq_ffe`` and 174.5 um for ``lq_eq_dfe``). The tools behind
 each step are given in ``tools/README.rst``.
 
 7.1 Constraints
@@ -490,27 +490,40 @@ are logic cells, without fill and tap cells.
 =========================  ===============  ===============
 Figure                     ``lq_eq_ffe``    ``lq_eq_dfe``
 =========================  ===============  ===============
-Cells after synthesis      88,049           99,311
-Cells after routing        102,902          113,920
-Cell area (um2)            14,084.7         15,703.1
-Setup slack, WC            310.2            258.8
-Hold slack, WC             53.0             51.5
-Setup slack, BC            905.9            869.2
-Hold slack, BC             14.0             11.0
+Cells after synthesis      88,371           99,427
+Registers                  7,712            9,768
+Cells after routing        102,077          113,874
+Cell area (um2)            14,002.3         15,705.8
+Setup slack, WC            111.5            137.6
+Hold slack, WC             48.6             52.1
+Setup slack, BC            864.7            853.2
+Hold slack, BC             11.6             12.8
 Router DRC violations      0                0
 Unrouted nets              0                0
-Routed netlist vs RTL      undecided        undecided
+Clock and clear paths      pass             pass
+RTL to synthesized         equivalent       equivalent
+Synthesized to routed      equivalent       equivalent
 Netlist reset from X       pass             pass
 Netlist test               pass             pass
 =========================  ===============  ===============
+
+The routed netlist is proved equal to the RTL in two steps by the
+equivalence tool. The first proves the synthesized netlist equal to the RTL
+from a reset held for eight clocks, with registers free to be merged or
+removed, and the netlist must agree whatever value an x of the RTL
+reference holds. The second proves the routed netlist equal to the synthesized
+one register by register. The first step does not look for pulses on clock
+and clear nets, so a separate check (``syn/pnr/control_paths.py``) confirms
+that every clock pin of the routed netlist is reached from ``clk``, and every
+set and clear pin from ``rst_n``, one of the two reset synchronizers or a tie
+cell, through buffers and inverters only. Both steps take about a minute for
+each variant.
 
 The netlist test is ``traffic_random`` of the top-level harness, run on the
 synthesized netlist against the model. In the reset test every flop starts
 unknown, and ``dec_valid``, ``irq``, ``los``, ``phase_code``, ``pready``,
 ``pslverr`` and ``prdata`` (idle bus) are known for 64 cycles after reset is
-released. The equivalence check of the routed netlists ended undecided on
-both variants, which counts as a failure (`Known issues <known_issues.rst>`__,
-section 2).
+released.
 
 7.3 Full-size synthesis
 -----------------------
@@ -522,10 +535,10 @@ synthesis estimates, because the full-size block is not laid out.
 =============  =========  =========  ===========  ==============
 Variant        Cells      Registers  Area (um2)   Setup slack
 =============  =========  =========  ===========  ==============
-``lq_eq_ffe``  432,064    16,303     63,217.2     16 ps
-``lq_eq_dfe``  491,172    24,204     71,337.6     17 ps
+``lq_eq_ffe``  433,245    16,303     63,290.4     35 ps
+``lq_eq_dfe``  491,766    24,204     71,334.2     33 ps
 =============  =========  =========  ===========  ==============
 
 Synthesis spends the clock's spare time on area, so the small margin does not
 mark a slow path. The latest path runs in ``lq_ffe`` from the registered
-operand enables (``ffe_copy_enable_i2``) to ``ffe_z_f1``.
+operand copies (``ffe_copy_one_i2``, ``ffe_copy_enable_i2``) to ``ffe_z_f1``.

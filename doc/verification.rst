@@ -663,3 +663,36 @@ because the write slot counts modulo the number of slots. M40 changes the
 step length in the default branch of the sequencer, which serves IDLE, TRACK
 and step codes that the state never takes, and in none of them does a step
 end.
+
+9. Netlist checks
+=================
+
+``make pnr`` checks the netlists of both variants at 20 lanes, as listed in
+the following table. Every step that cannot run counts as failed, and the
+target ends with ``N passed, N failed``.
+
+=========================  ==============================================================
+Check                      Pass criterion
+=========================  ==============================================================
+Layout                     every net routed, no router DRC violation, no negative setup
+                           or hold slack at the WC and BC corners
+                           (``syn/pnr/pnr_check.py`` on the flow's reports)
+Clock and clear paths      every clock pin reached from ``clk`` with an even number of
+                           inversions, every set and clear pin from ``rst_n``, a reset
+                           synchronizer output or a tie cell, through buffers and
+                           inverters only (``syn/pnr/control_paths.py``)
+RTL to synthesized         equivalence tool, RTL reference against the synthesized
+                           netlist from a reset of eight clocks, registers free,
+                           guided by the synthesis stages
+Synthesized to routed      equivalence tool, register by register
+Reset from X               ``syn/lq_gate_reset_tb.v`` on the synthesized netlist in the
+                           second simulator, every flop unknown at the start, control
+                           outputs known for 64 cycles after the release
+Netlist test               ``traffic_random`` of the top-level harness on the
+                           synthesized netlist in the second simulator, against the model
+=========================  ==============================================================
+
+The control path check failed on the netlists of the earlier datapath reset,
+whose synchronizer was cleared through an AND of ``rst_n`` and
+``CTRL.DP_RESET``, and passes since that reset enters the synchronizer as
+data.
