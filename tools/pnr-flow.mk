@@ -42,28 +42,24 @@ lq-netlist:
 # syn/pnr/control_paths.py checks instead that every clock and clear pin of
 # the routed netlist is reached through buffers and inverters only. The
 # second keeps the rule, so the layout adds no pulse.
-.PHONY: lq-eqcheck-jobs lq-eqcheck-rtl lq-eqcheck-routed
-lq-eqcheck-jobs:
-	@rm -rf $(EQ_DIR)/routed $(EQ_DIR)/job.yaml $(EQ_DIR)/report.json $(EQ_DIR)/eqcheck.log
-	@mkdir -p $(EQ_DIR)/routed/in
+EQ_COMMON = \
+	echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
+	echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
+	echo "liberty_files: [$$(printf "'%s', " $(WC_LIB_FILES) | sed 's/, $$//')]"; \
+	echo "clock: ['clk']"; \
+	echo "report_json: report.json"; \
+	echo "threads: $(NUM_CORES)"; \
+	echo "budget_wall_s: $(EQ_WALL)"
+
+.PHONY: lq-eqcheck-rtl lq-eqcheck-routed
+lq-eqcheck-rtl:
+	@rm -f $(EQ_DIR)/job.yaml $(EQ_DIR)/report.json $(EQ_DIR)/eqcheck.log $(EQ_DIR)/in/netlist.v
 	cp $(PNR_OUT)/netlist.v $(EQ_DIR)/in/netlist.v
-	cp $(PNR_OUT)/netlist.v $(EQ_DIR)/routed/in/netlist.v
-	cp $(RESULTS_DIR)/6_final.v $(EQ_DIR)/routed/in/final.v
-	@libs=$$(printf "'%s', " $(WC_LIB_FILES)); \
-	common() { \
-	  echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
-	  echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
-	  echo "liberty_files: [$${libs%, }]"; \
-	  echo "clock: ['clk']"; \
-	  echo "report_json: report.json"; \
-	  echo "threads: $(NUM_CORES)"; \
-	  echo "budget_wall_s: $(EQ_WALL)"; \
-	}; \
-	{ \
+	@{ \
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
-	  common; \
+	  $(EQ_COMMON); \
 	  echo "mode: replace"; \
 	  echo "reset: {rst_n: 0}"; \
 	  echo "reset_cycles: 8"; \
@@ -71,16 +67,18 @@ lq-eqcheck-jobs:
 	  echo "coarse_cells: true"; \
 	  echo "control_rule: off"; \
 	  echo "hints: ['stages']"; \
-	} >$(EQ_DIR)/job.yaml; \
-	{ \
+	} >$(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml >eqcheck.log 2>&1
+
+lq-eqcheck-routed:
+	@rm -rf $(EQ_DIR)/routed
+	@mkdir -p $(EQ_DIR)/routed/in
+	cp $(PNR_OUT)/netlist.v $(EQ_DIR)/routed/in/netlist.v
+	cp $(RESULTS_DIR)/6_final.v $(EQ_DIR)/routed/in/final.v
+	@{ \
 	  echo "input_paths:"; \
 	  echo "  - ['in/netlist.v']"; \
 	  echo "  - ['in/final.v']"; \
-	  common; \
+	  $(EQ_COMMON); \
 	} >$(EQ_DIR)/routed/job.yaml
-
-lq-eqcheck-rtl: lq-eqcheck-jobs
-	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml >eqcheck.log 2>&1
-
-lq-eqcheck-routed: lq-eqcheck-jobs
 	cd $(EQ_DIR)/routed && $(EQCHECK) --config job.yaml >eqcheck.log 2>&1

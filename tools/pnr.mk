@@ -51,7 +51,7 @@ tool-pnr:
 	        note "PASS eqcheck $$top $$what: $$(grep -h -m1 'Verdict:' $$log | sed 's/.*Verdict: //')"; \
 	      else \
 	        verdict=$$(grep -h -m1 'Verdict:' $$log 2>/dev/null | sed 's/.*Verdict: //'); \
-	        note "FAIL eqcheck $$top $$what: $${verdict:-no verdict} (see $$work/eqcheck_$$step.log)"; \
+	        note "FAIL eqcheck $$top $$what: $${verdict:-no verdict} (see $$log and $$work/eqcheck_$$step.log)"; \
 	      fi; \
 	    done; \
 	  else \
