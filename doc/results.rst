@@ -501,23 +501,26 @@ Hold slack, BC             11.6             12.8
 Router DRC violations      0                0
 Unrouted nets              0                0
 Clock and clear paths      pass             pass
-RTL to synthesized         equivalent       equivalent
-Synthesized to routed      equivalent       equivalent
+RTL to synthesized         proved           proved
+Synthesized to routed      proved           proved
 Netlist reset from X       pass             pass
 Netlist test               pass             pass
 =========================  ===============  ===============
 
-The routed netlist is proved equal to the RTL in two steps by the
-equivalence tool. The first proves the synthesized netlist equal to the RTL
-from a reset held for eight clocks, with registers free to be merged or
+The routed netlist is checked against the RTL in two steps by the
+equivalence tool. The first proves that the synthesized netlist can replace
+the RTL. After a reset held for eight clocks, every run of the netlist, from
+any power-up state, gives the outputs that the RTL gives from some power-up
+state of its registers without reset. Registers are free to be merged or
 removed, and the netlist must agree whatever value an x of the RTL
-reference holds. The second proves the routed netlist equal to the synthesized
-one register by register. The first step does not look for pulses on clock
-and clear nets, so a separate check (``syn/pnr/control_paths.py``) confirms
-that every clock pin of the routed netlist is reached from ``clk``, and every
-set and clear pin from ``rst_n``, one of the two reset synchronizers or a tie
-cell, through buffers and inverters only. Both steps take about a minute for
-each variant.
+reference holds. The second proves the routed netlist equal to the
+synthesized one register by register. The first step does not look for
+pulses on clock and clear nets, so a separate check
+(``syn/pnr/control_paths.py``) confirms that every clock pin of the routed
+netlist is reached from ``clk``, and every set and clear pin from ``rst_n``,
+one of the two reset synchronizers or a tie cell, through buffers and
+inverters only and with the polarity that asserts it in reset. Both steps
+take about a minute for each variant.
 
 The netlist test is ``traffic_random`` of the top-level harness, run on the
 synthesized netlist against the model. In the reset test every flop starts

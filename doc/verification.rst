@@ -286,7 +286,9 @@ TRACK within the bound              ``seq`` bound       ``a_step_ends_when_due``
 ``pready`` against ``rst_n``        ``apb``             ``a_ready_after_release``,       yes        yes
                                                         ``a_access_one_cycle``
 Nothing accepted in reset           ``apb``             ``a_nothing_in_reset``           yes        yes
-Soft reset timing                   ``apb``             ``a_soft_reset_timing``          yes        yes
+Soft reset timing                   ``apb``             ``a_soft_reset_timing``,         yes        yes
+                                                        ``a_dp_reset_in_pin_reset``,
+                                                        ``a_ctrl_register``
 Datapath-owned writes refused       ``apb``             ``a_soft_reset_refusal``,        yes        yes
                                                         ``a_ctrl_accepted``
 ==================================  ==================  ===============================  =========  ================
@@ -677,12 +679,16 @@ Check                      Pass criterion
 Layout                     every net routed, no router DRC violation, no negative setup
                            or hold slack at the WC and BC corners
                            (``syn/pnr/pnr_check.py`` on the flow's reports)
-Clock and clear paths      every clock pin reached from ``clk`` with an even number of
-                           inversions, every set and clear pin from ``rst_n``, a reset
-                           synchronizer output or a tie cell, through buffers and
-                           inverters only (``syn/pnr/control_paths.py``)
-RTL to synthesized         equivalence tool, RTL reference against the synthesized
-                           netlist from a reset of eight clocks, registers free,
+Clock and clear paths      every register cell takes the rising edge and no latch is
+                           used, every clock pin is reached from ``clk`` with an even
+                           number of inversions, every set and clear pin from
+                           ``rst_n``, a reset synchronizer output or a tie cell, with
+                           the polarity that asserts it in reset or holds it
+                           inactive, through buffers and inverters only, and no net
+                           has two drivers (``syn/pnr/control_paths.py``)
+RTL to synthesized         equivalence tool, the synthesized netlist can replace the
+                           RTL reference from a reset of eight clocks (registers
+                           free, RTL registers without reset powering up as serves),
                            guided by the synthesis stages
 Synthesized to routed      equivalence tool, register by register
 Reset from X               ``syn/lq_gate_reset_tb.v`` on the synthesized netlist in the
@@ -695,4 +701,7 @@ Netlist test               ``traffic_random`` of the top-level harness on the
 The control path check failed on the netlists of the earlier datapath reset,
 whose synchronizer was cleared through an AND of ``rst_n`` and
 ``CTRL.DP_RESET``, and passes since that reset enters the synchronizer as
-data.
+data. It was also run on 23 small netlists with logic, a second driver, a
+falling edge, a latch, an open or tied-asserted clear or an inverted reset
+on a clock or clear path, written to probe its parser, and it fails every
+one of them.

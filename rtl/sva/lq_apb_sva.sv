@@ -87,13 +87,16 @@ module lq_apb_sva #(
 
   bit         pin_armed = 1'b0;
   logic [1:0] pin_edges;
+  logic       ctrl_0;
   logic       ctrl_1;
   logic       ctrl_2;
   logic       dp_owned;
 
+  // CTRL.DP_RESET as written by accepted transfers
   always_ff @(posedge clk or negedge pin_rst_n) begin
     if (!pin_rst_n) begin
       pin_edges <= '0;
+      ctrl_0    <= 1'b0;
       ctrl_1    <= 1'b0;
       ctrl_2    <= 1'b0;
       pin_armed <= 1'b1;
@@ -101,7 +104,10 @@ module lq_apb_sva #(
       if (pin_edges != 2'd2) begin
         pin_edges <= pin_edges + 1'b1;
       end
-      ctrl_1 <= reg_ctrl_dp_reset;
+      if (accepted_write && paddr == ADDR_CTRL) begin
+        ctrl_0 <= pwdata[0];
+      end
+      ctrl_1 <= ctrl_0;
       ctrl_2 <= ctrl_1;
     end
   end
@@ -125,10 +131,18 @@ module lq_apb_sva #(
       !rst_n |-> !pready && !pslverr && !any_strobe && !bus_write)
   else $error("transfer accepted while the register file is in reset");
 
+  a_ctrl_register :
+  assert property (@(posedge clk) disable iff (!pin_armed) reg_ctrl_dp_reset == ctrl_0)
+  else $error("CTRL.DP_RESET %0d against the accepted writes", reg_ctrl_dp_reset);
+
   a_soft_reset_timing :
   assert property (@(posedge clk) disable iff (!pin_armed)
-      rst_n |-> dp_rst_active == (reg_ctrl_dp_reset || ctrl_1 || ctrl_2))
-  else $error("datapath reset %0d against the CTRL.DP_RESET history", dp_rst_active);
+      rst_n |-> dp_rst_active == (ctrl_0 || ctrl_1 || ctrl_2))
+  else $error("datapath reset %0d against the CTRL.DP_RESET writes", dp_rst_active);
+
+  a_dp_reset_in_pin_reset :
+  assert property (@(posedge clk) disable iff (!pin_armed) !rst_n |-> dp_rst_active)
+  else $error("datapath out of reset before the register file");
 
   a_soft_reset_refusal :
   assert property (@(posedge clk) disable iff (!pin_armed)
