@@ -376,3 +376,62 @@ The changes to calibration, the level seed, the detector bias, the sequencer's F
        twice the offset, and the trims oscillate.
      - Stated in section 6.5.
      - Not tested.
+
+4. Review of the reset changes and the netlist checks
+=====================================================
+
+The synchronous entry of ``CTRL.DP_RESET``, the reads of the coefficient sets
+during the cold start and the netlist checks of ``make pnr`` were reviewed by
+a reviewer who had no part in them. The reviewer found no departure from
+sections 4 and 6.1 of `Interface <interface.rst>`__ in the RTL. The following
+table gives each failing case in the checks, its severity, the fix and what
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 33 22
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - N1
+     - high
+     - The control path check passed small netlists with logic on a clock or
+       clear path: a net with two drivers, an assign beside a cell, a gate
+       named like a synchronizer flop, escaped names, attributes, positional
+       ports, an open set pin, and scan flops and latches, which it skipped.
+     - The check reads the netlist with a tokenizer, fails on any statement it
+       cannot read, takes every register and latch cell from the library and
+       fails on two drivers, an open pin, a falling edge or a latch.
+     - The same netlists, each of which now fails (`Verification
+       <verification.rst>`__, section 9).
+   * - N2
+     - medium
+     - The polarity of clear paths was not checked, so an inverted reset or a
+       clear tied asserted passed.
+     - Each set and clear pin must be asserted by the reset source in reset,
+       or tied inactive.
+     - The same netlists.
+   * - N3
+     - medium
+     - ``a_soft_reset_timing`` took ``CTRL.DP_RESET`` from the design's own
+       register and was disabled in the pin reset, so a late CTRL register or
+       a datapath leaving reset before the register file went unseen.
+     - The checker models CTRL from accepted transfers (``a_ctrl_register``)
+       and asserts the datapath reset during the pin reset
+       (``a_dp_reset_in_pin_reset``).
+     - Both faults fire the checker in a scratch testbench.
+   * - N4
+     - medium
+     - The second equivalence step removed the log and report of the first.
+     - Each step writes its own job and keeps its own files.
+     - ``make pnr``.
+   * - N5
+     - low
+     - The documents called the first equivalence step a proof of equality,
+       where it proves that the netlist can replace the RTL from reset.
+     - Reworded in `Results <results.rst>`__, section 7.2, and the netlist
+       checks of `Verification <verification.rst>`__, section 9.
+     - None needed.

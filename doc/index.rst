@@ -25,9 +25,10 @@ Document                                Contents
                                         register map and behaviour
 `Channel model <channel.rst>`__         channel and PHY model, serial equalizer,
                                         fixed-coefficient runs
-`Results <results.rst>`__               convergence, convergence curve and
-                                        register toggles of the block
-`Verification <verification.rst>`__     models, harness, tests, proof
+`Results <results.rst>`__               convergence, convergence curve,
+                                        register toggles, layout and synthesis
+`Verification <verification.rst>`__     models, harness, tests, proofs,
+                                        netlist checks
 `Design review <design_review.rst>`__   review findings and their coverage
 `Known issues <known_issues.rst>`__     checks not run, open failures,
                                         limitations
@@ -39,3 +40,15 @@ Document                                Contents
 The polyphase FFE and the look-ahead DFE follow Efinger and Speidel, "A
 Parallel Equalizer for High-Speed Electronic Dispersion Compensation",
 section "Parallel Equalizer Architecture".
+
+3. Release
+==========
+
+This datasheet describes release 1.0. The release RTL passed the per-landing
+checks (lint, tests on both simulators, elaboration, proofs, mutants and
+coverage, and the 20-lane convergence, reduced-swing and toggle runs), and
+the convergence, reduced-swing, curve, toggle and synthesis targets at 160
+lanes and the layout with its netlist checks at 20 lanes were run on it
+(`Results <results.rst>`__). One target is missed, on the 2 km channel at
+10 dB below the nominal swing in ``lq_eq_dfe`` (`Known issues
+<known_issues.rst>`__, section 2).

@@ -628,9 +628,9 @@ table.
 =============  =====================  =====================  ============
 Variant        Lines                  Branches               Cover points
 =============  =====================  =====================  ============
-``lq_eq_ffe``  99.9 % (1065 of 1066)  98.9 % (549 of 555)    40 of 40
-``lq_eq_dfe``  99.9 % (1173 of 1174)  99.0 % (587 of 593)    41 of 41
-both merged    99.9 % (1216 of 1217)  99.0 % (610 of 616)    41 of 41
+``lq_eq_ffe``  99.9 % (1071 of 1072)  98.9 % (557 of 563)    40 of 40
+``lq_eq_dfe``  99.9 % (1179 of 1180)  99.0 % (595 of 601)    41 of 41
+both merged    99.9 % (1222 of 1223)  99.0 % (618 of 624)    41 of 41
 =============  =====================  =====================  ============
 
 The lines and branches left are the top values of ``SAT_COUNT``, of the

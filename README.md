@@ -30,6 +30,16 @@ itself from a cold start and then drops to a low-activity tracking mode.
              +-----------------------------------------------------------------+
 ```
 
+## Release 1.0
+
+This is release 1.0 of both variants. For it, `.ci/run` (lint, test, elab,
+formal, mutants, coverage, converge20, swing20 and toggles20) passed on the
+release RTL, and `make converge`, `swing`, `curve`, `toggles` and `synth` at
+160 lanes and `make pnr` at 20 lanes were run on it, with the results below.
+One measured target is missed and listed: `lq_eq_dfe` on the 2 km channel at
+10 dB below the nominal swing reaches 17.40 dB against a limit of 17.79 dB
+(`make swing`). No known issue corrupts data or hangs the block.
+
 ## Features
 
 - 160 lanes per clock, no stalls, fixed latency of 5 cycles (`lq_eq_ffe`)
@@ -79,6 +89,9 @@ make synth     # synthesis of both variants for ASAP7, 160 lanes
 make pnr       # layout of both variants at 20 lanes, netlist checks
 ```
 
+`make pnr` needs the OpenROAD flow scripts with the ASAP7 platform in
+`$FLOW_HOME` and the team tools of [tools/README.rst](tools/README.rst).
+
 Every build goes into `build/`. Each test program ends with a line
 `N passed, N failed`. Continuous integration runs `.ci/run`, which calls
 `make lint test elab formal mutants coverage converge20 swing20 toggles20`
@@ -100,8 +113,8 @@ make target that measured it and the lane count.
 | Result                                                | Target                      | Value                                                              |
 |-------------------------------------------------------|-----------------------------|--------------------------------------------------------------------|
 | Lint, both variants at 160 and 20 lanes               | `make lint`                 | clean (Verilator `-Wall`, slang as Verilog-2005)                   |
-| Top-level tests, 160 and 20 lanes, seeds 1 and 2      | `make test`                 | 545 passed, 0 failed, model self-check included                    |
-| Top-level tests in the second simulator, 20 lanes     | `make test`                 | 75 and 77 passed, 0 failed                                         |
+| Top-level tests, 160 and 20 lanes, seeds 1 and 2      | `make test`                 | 561 passed, 0 failed, model self-check included                    |
+| Top-level tests in the second simulator, 20 lanes     | `make test`                 | 79 and 81 passed, 0 failed                                         |
 | FFE, DFE and adaptation unit testbenches              | `make test`                 | all pass at 160 and 20 lanes (DFE also at 8)                       |
 | Latency `lq_eq_ffe` with P-symbol tail (limit 10)     | `make test`                 | 6 cycles (5 per word on gapped streams)                            |
 | Latency `lq_eq_dfe` with P-symbol tail (limit 16)     | `make test`                 | 9 cycles (8 per word on gapped streams)                            |
@@ -116,15 +129,17 @@ make target that measured it and the lane count.
 | Tracking toggles against acquisition (limit 60 %)     | `make toggles`              | 53.2 % to 54.0 % at 160 lanes, every channel and four gated taps   |
 | Tracking toggles against acquisition, 20 lanes        | `make toggles20`            | 17.8 % to 18.3 %                                                   |
 | Fixed-coefficient SNR loss against serial, 20 lanes   | `make channels`             | 0.02 to 0.15 dB                                                    |
-| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | `lq_eq_ffe` 432,064 cells, `lq_eq_dfe` 491,172 cells, clock met by 16 and 17 ps (estimate) |
-| Layout at 20 lanes, WC and BC corners, 3.012 ns       | `make pnr`                  | both variants routed, 0 DRC, worst setup 258.8 ps, worst hold 11.0 ps |
-| Routed netlists against the RTL, 20 lanes             | `make pnr`                  | undecided on both variants (listed)                                |
+| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | `lq_eq_ffe` 433,245 cells, `lq_eq_dfe` 491,766 cells, clock met by 35 and 33 ps (estimate) |
+| Layout at 20 lanes, WC and BC corners, 3.012 ns       | `make pnr`                  | both variants routed, 0 DRC, worst setup 111.5 ps, worst hold 11.6 ps |
+| Clock and clear paths of the routed netlists, 20 lanes | `make pnr`                 | buffers and inverters only, both variants                          |
+| Routed netlists against the RTL, 20 lanes             | `make pnr`                  | proved in two steps, both variants (RTL to synthesized one way from reset, synthesized to routed register by register) |
 | Synthesized netlist from X and in one test, 20 lanes  | `make pnr`                  | pass, both variants                                                |
 
 The convergence runs, the curve of SNR against symbols, the toggle runs and
 the layout are described with every figure in
-[doc/results.rst](doc/results.rst). The reduced-swing miss and the undecided
-equivalence of the routed netlists are listed in
+[doc/results.rst](doc/results.rst). The reduced-swing miss is listed in
 [doc/known_issues.rst](doc/known_issues.rst). Timing at 160 lanes is the
 synthesis estimate at the slow corner, because only the 20-lane size is laid
-out.
+out. Rows that name 160 lanes, and `make converge`, `swing`, `curve`,
+`toggles` and `synth`, come from the shipped size; `make pnr`, `coverage`,
+`channels` and the targets ending in 20 run at 20 lanes.
