@@ -472,7 +472,8 @@ LQ_TEST(hard_reset_in_dp_reset, kBoth | kNarrow) {
     else
       bench.expect(!err && !(value & kStatusDpReset),
                    "round %d: STATUS 0x%02X in the first cycle after rst_n", index, value);
-    bench.expect(bench.read_ok(kRegLosLevel) == 8, "round %d: LOS_LEVEL kept over rst_n", index);
+    bench.expect(bench.read_ok(kRegLosLevel) == 8, "round %d: LOS_LEVEL not reset by rst_n",
+                 index);
     bench.expect(!(bench.read_ok(kRegStatus) & kStatusDpReset), "round %d: STATUS.DP_RESET 1",
                  index);
     bench.expect(bench.read_ok(kRegCtrl) == 0, "round %d: CTRL not 0", index);
@@ -543,7 +544,7 @@ LQ_TEST(hard_reset_one_cycle, kBoth | kNarrow) {
                    number(bench.harness.last_access_cycle()), number(asserted + 3));
       bench.write_ok(kRegCtrl, 0);
       bench.expect(bench.read_ok(kRegStatus) & kStatusDpReset, "STATUS.DP_RESET 0 in c0 + 2");
-      bench.expect(bench.read_ok(kRegLosLevel) == 8, "LOS_LEVEL kept over rst_n");
+      bench.expect(bench.read_ok(kRegLosLevel) == 8, "LOS_LEVEL not reset by rst_n");
     } else {
       asserted = bench.cycle();
       bench.harness.hold_reset(1);
