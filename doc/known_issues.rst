@@ -78,6 +78,11 @@ are left as they are in this release.
   only instead (`Results <results.rst>`__, section 7.2). Recovery and
   removal at the clear pins are timed by the sign-off analysis of the
   layout at both corners, not by that check.
+* That proof shows that the synthesized netlist can replace the RTL, with
+  the RTL's registers without reset powering up as serves. The stricter
+  proof that both agree after reset whatever those registers hold ended
+  undecided after 30 minutes on the timing detector's ``tim_ted_e2`` one
+  clock after reset.
 * ``lq_core.v`` holds about 670 lines without comments, above the split
   guideline of about 600. Nearly all of them are port connections of the
   unit instances.
