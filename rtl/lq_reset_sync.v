@@ -1,13 +1,6 @@
 // ============================================================================
 // lq_reset_sync.v : two-flop reset synchronizer with a synchronous entry
 // ============================================================================
-//
-// arst_n asserts the reset asynchronously. A software reset enters
-// synchronously: srst_next is the value that the software reset bit takes at
-// this edge and srst its present value. The output asserts in the cycle after
-// srst_next rises and releases two edges after srst falls, so the software
-// reset is timed as data and the stages are cleared by arst_n alone. Tie both
-// to 0 for a plain synchronizer.
 
 module lq_reset_sync (
     input  wire clk,
@@ -24,7 +17,9 @@ module lq_reset_sync (
   reg sync_out;
   /* verilator lint_on SYNCASYNCNET */
 
-  // Asynchronous assert, synchronous assert and release
+  // A software reset bit enters as data, with srst_next its value after this
+  // edge, so that only arst_n drives the clear pins. The output asserts in
+  // the cycle after srst_next rises and releases two edges after srst falls.
   always @(posedge clk or negedge arst_n) begin
     if (!arst_n) begin
       sync_meta <= 1'b0;
