@@ -16,11 +16,16 @@ LqDatapath::LqDatapath(int lanes, bool dfe) : lanes_(lanes), dfe_(dfe) {
   cold_start(kMainPosReset, kThreshInitReset);
 }
 
+LqCoefSet lq_cold_set(int main_pos, const int thresh_init[kThr]) {
+  LqCoefSet set;
+  set.coef[main_pos] = kUnity;
+  for (int j = 0; j < kThr; ++j) set.thr[j] = thresh_init[j];
+  return set;
+}
+
 void LqDatapath::cold_start(int main_pos, const int thresh_init[kThr]) {
   main_pos_ = main_pos;
-  active_ = LqCoefSet();
-  active_.coef[main_pos] = kUnity;
-  for (int j = 0; j < kThr; ++j) active_.thr[j] = thresh_init[j];
+  active_ = lq_cold_set(main_pos, thresh_init);
   std::fill(trim_, trim_ + kSubAdc, 0);
   std::fill(extended_.begin(), extended_.end(), 0);
   phase_ = 0;
@@ -167,14 +172,6 @@ void LqModel::datapath_reset() {
   prbs_ = LqPrbsState();
   prbs_hi_copy_ = 0;
   prbs_unknown_ = false;
-}
-
-// Cold start from MAIN_POS and THRESH_INITj as held now
-LqCoefSet LqModel::cold_set() const {
-  LqCoefSet set;
-  set.coef[regs_.main_pos] = kUnity;
-  for (int j = 0; j < kThr; ++j) set.thr[j] = regs_.thresh_init[j];
-  return set;
 }
 
 void LqModel::cold_start() {
@@ -952,7 +949,7 @@ void LqModel::apb_read(uint32_t addr, Out& out) {
     // In the reset and the first cycle after it
     const bool cold = dp || dp_first_;
     const LqCoefSet zero;
-    const LqCoefSet shadow = cold ? cold_set() : shadow_;
+    const LqCoefSet shadow = cold ? lq_cold_set(regs_.main_pos, regs_.thresh_init) : shadow_;
     const LqCoefSet& active = cold ? zero : visible_active_;
 
     if (in_block(addr, kRegShadowC0, kTaps))

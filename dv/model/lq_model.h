@@ -215,6 +215,9 @@ struct LqCoefSet {
   int thr[lq::kThr] = {};
 };
 
+// Cold start: unity at the main position, thresholds at their initial values
+LqCoefSet lq_cold_set(int main_pos, const int thresh_init[lq::kThr]);
+
 // ----------------------------------------------------------------------------
 // One equalized word
 // ----------------------------------------------------------------------------
@@ -817,7 +820,6 @@ class LqModel {
   void hard_reset_registers();
   void datapath_reset();
   void cold_start();
-  LqCoefSet cold_set() const;
   void apb_access(const In& in, Out& out);
   bool apb_write(uint32_t addr, uint32_t data, bool& known);
   void apb_read(uint32_t addr, Out& out);
