@@ -135,6 +135,16 @@ class ResetTrace {
 // ============================================================================
 // Shared steps
 // ============================================================================
+// Drain the stream, check every cycle against the reset windows and require
+// enough compared words
+void finish(LqBench& bench, const ResetTrace& trace, int latency, const char* what,
+            uint64_t words) {
+  drain(bench);
+  trace.verify(bench, latency, what);
+  bench.expect(bench.checker.words_compared() >= words, "%llu words compared",
+               number(bench.checker.words_compared()));
+}
+
 void expect_dec_window(LqBench& bench, const ResetTrace& trace, uint64_t from, uint64_t to,
                        bool value, const char* what) {
   for (uint64_t cycle = from; cycle <= to; ++cycle)
@@ -307,10 +317,7 @@ LQ_TEST(dp_reset_shortest, kBoth | kNarrow) {
     bench.read_ok(kRegStatus);
     bench.read_ok(kRegStatus);
   }
-  drain(bench);
-  trace.verify(bench, latency, "dp_reset_shortest");
-  bench.expect(bench.checker.words_compared() >= 300, "%llu words compared",
-               number(bench.checker.words_compared()));
+  finish(bench, trace, latency, "dp_reset_shortest", 300);
 }
 
 // ============================================================================
@@ -419,10 +426,7 @@ LQ_TEST(dp_reset_repeated, kBoth | kNarrow) {
   bench.read_ok(kRegStatus);
   bench.read_ok(kRegStatus);
   bench.run(30);
-  drain(bench);
-  trace.verify(bench, latency, "dp_reset_repeated");
-  bench.expect(bench.checker.words_compared() >= 150, "%llu words compared",
-               number(bench.checker.words_compared()));
+  finish(bench, trace, latency, "dp_reset_repeated", 150);
 }
 
 // ============================================================================
@@ -488,10 +492,7 @@ LQ_TEST(hard_reset_in_dp_reset, kBoth | kNarrow) {
     expect_cold_start(bench, "pin reset");
     ++index;
   }
-  drain(bench);
-  trace.verify(bench, latency, "hard_reset_in_dp_reset");
-  bench.expect(bench.checker.words_compared() >= 300, "%llu words compared",
-               number(bench.checker.words_compared()));
+  finish(bench, trace, latency, "hard_reset_in_dp_reset", 300);
 }
 
 // ============================================================================
@@ -572,8 +573,5 @@ LQ_TEST(hard_reset_one_cycle, kBoth | kNarrow) {
                  round);
     expect_cold_start(bench, "one-cycle rst_n");
   }
-  drain(bench);
-  trace.verify(bench, latency, "hard_reset_one_cycle");
-  bench.expect(bench.checker.words_compared() >= 300, "%llu words compared",
-               number(bench.checker.words_compared()));
+  finish(bench, trace, latency, "hard_reset_one_cycle", 300);
 }
