@@ -29,6 +29,26 @@ tool-elab:
 	done; \
 	exit $$fail
 
+# Lorca-SD at the shipped and the per-landing size, as LANES/BLOCK/ADAPT_LANES
+SD_ELAB_SIZES ?= 320/32/10 32/32/8
+
+.PHONY: tool-elab-sd
+tool-elab-sd:
+	@mkdir -p $(BUILD)/elab
+	@fail=0; \
+	for size in $(SD_ELAB_SIZES); do \
+	  set -- $$(echo $$size | tr / ' '); \
+	  log=$(BUILD)/elab/$(SD_TOP).$$1.log; \
+	  if $(GATESYN) lint --top $(SD_TOP) --rules chip --no-latches --check-all \
+	      --threads 4 -G LANES=$$1 -G BLOCK=$$2 -G ADAPT_LANES=$$3 \
+	      -f rtl/$(SD_TOP).f >$$log 2>&1; then \
+	    echo "PASS elab $(SD_TOP) $$size"; \
+	  else \
+	    echo "FAIL elab $(SD_TOP) $$size (see $$log)"; tail -n 20 $$log; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
+
 # ----------------------------------------------------------------------------
 # Top-level tests on the second simulator
 # ----------------------------------------------------------------------------
