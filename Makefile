@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test and elaboration of Lorca-EQ
+# Makefile : lint, test and elaboration of Lorca-EQ and Lorca-SD
 # ============================================================================
 
 BUILD      ?= build
@@ -9,14 +9,19 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab synth pnr formal channels mutants clean
+# Lorca-SD sizes as LANES/BLOCK/ADAPT_LANES: shipped, per-landing and proof
+SD_TOP        := lq_sd
+SD_LINT_SIZES := 320/32/10 32/32/8 8/4/8
+
+.PHONY: all lint lint-verilator lint-slang lint-sd-verilator lint-sd-slang test elab synth pnr \
+	formal channels mutants clean
 
 all: lint test elab
 
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-sd-verilator lint-sd-slang
 
 lint-verilator:
 	@for top in $(TOPS); do \
@@ -39,6 +44,24 @@ lint-slang:
 	  done; \
 	done
 
+lint-sd-verilator:
+	@for size in $(SD_LINT_SIZES); do \
+	  set -- $$(echo $$size | tr / ' '); \
+	  $(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/$(SD_TOP).f --top-module $(SD_TOP) \
+	    -GLANES=$$1 -GBLOCK=$$2 -GADAPT_LANES=$$3 || exit 1; \
+	  echo "PASS verilator lint $(SD_TOP) $$size"; \
+	done
+
+lint-sd-slang:
+	@for size in $(SD_LINT_SIZES); do \
+	  set -- $$(echo $$size | tr / ' '); \
+	  $(SLANG) --std 1364-2005 -Irtl/include -f rtl/$(SD_TOP).f --top $(SD_TOP) \
+	    -GLANES=$$1 -GBLOCK=$$2 -GADAPT_LANES=$$3 -Wextra -Werror -q || exit 1; \
+	  $(SLANG) -Irtl/include -f rtl/$(SD_TOP).f -f rtl/$(SD_TOP)_sva.f --top $(SD_TOP) \
+	    -GLANES=$$1 -GBLOCK=$$2 -GADAPT_LANES=$$3 -q || exit 1; \
+	  echo "PASS slang $(SD_TOP) $$size"; \
+	done
+
 # ----------------------------------------------------------------------------
 # Tests, proof and channel runs
 # ----------------------------------------------------------------------------
@@ -55,9 +78,10 @@ mutants:
 # ----------------------------------------------------------------------------
 # Elaboration by synthesis
 # ----------------------------------------------------------------------------
-elab: tool-elab
+elab: tool-elab tool-elab-sd
 
-# Full size by default; SYNTH_LANES=20 gives the reduced size
+# Full size by default; SYNTH_LANES=20 gives the equalizer's reduced size, and
+# SYNTH_TOPS=lq_sd runs Lorca-SD alone
 synth: tool-synth
 
 # Layout, equivalence and netlist tests at 20 lanes, outside the per-landing CI
