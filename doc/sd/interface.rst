@@ -288,7 +288,8 @@ decided on the state above.
 While the datapath is in reset, ``COMMIT_COUNT``, ``UPDATE_COUNT``,
 ``ERR_POWER_*``, ``ERR_WINDOWS``, ``PRBS_STATUS`` and ``PRBS_ERR_*`` read 0,
 ``STATUS`` reads only ``DP_RESET`` set, and ``SHADOW_REFi`` and
-``ACTIVE_REFi`` read the grid being loaded (section 6.1).
+``ACTIVE_REFi`` read the grid of ``REF_UNIT`` as held in the access cycle
+(section 6.1).
 
 6. Reference sets and adaptation
 ================================
