@@ -203,8 +203,9 @@ The port is an APB3 slave with a 12-bit byte address and 32-bit data, clocked
 by ``clk``. Outside reset ``pready`` is 1, so every transfer takes a setup
 cycle and one access cycle. The access cycle is the cycle with ``psel``,
 ``penable`` and ``pready`` all at 1. ``prdata`` and ``pslverr`` are valid in
-that cycle. A read returns the register value in the access cycle, and a
-write takes effect at the end of it. Registers are word aligned, and an
+that cycle, and both are 0 in every other cycle. A read returns the
+register value in the access cycle, and a write takes effect at the end of
+it. Registers are word aligned, and an
 address with either of its two low bits set is unmapped.
 
 Reads return signed fields sign-extended to 32 bits and unsigned fields
@@ -373,7 +374,8 @@ the word's mode. The new shadow set reads from cycle t + L + 3, and
 An interval count counts the added updates. When an update is added and the
 count plus one reaches ``COMMIT_INTVL`` as held in cycle t + L + 2, or
 exceeds it, the count returns to 0 and adaptation requests a commit in cycle
-t + L + 3. Otherwise the count advances by one. With ``COMMIT_INTVL`` at 0 the
+t + L + 3, which is pending from cycle t + L + 4. Otherwise the count
+advances by one. With ``COMMIT_INTVL`` at 0 the
 count stays at 0 and adaptation never requests a commit.
 
 An adaptation commit is dropped in a cycle in which ``hold`` is 1: a request
