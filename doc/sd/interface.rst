@@ -376,7 +376,7 @@ count plus one reaches ``COMMIT_INTVL`` as held in cycle t + L + 2, or
 exceeds it, the count returns to 0 and adaptation requests a commit in cycle
 t + L + 3, which is pending from cycle t + L + 4. Otherwise the count
 advances by one. With ``COMMIT_INTVL`` at 0 the
-count stays at 0 and adaptation never requests a commit.
+count keeps its value and adaptation never requests a commit.
 
 An adaptation commit is dropped in a cycle in which ``hold`` is 1: a request
 made in such a cycle is never pending, and a pending adaptation commit is
