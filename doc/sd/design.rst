@@ -142,9 +142,9 @@ SD1).
 The input register takes the port word. The active set is held in registered
 copies, one for every group of 32 lanes, which load on the edge that accepts
 the first word of a new set, so a word's 16 metrics per lane come from one
-set and the set's fan-out is bounded. The metric is computed from the clipped
-magnitude of the difference, a 6-bit square taken from a small table and a
-shift, instead of a full multiplier.
+set and the set's fan-out is bounded. The metric is computed from the magnitude of
+the difference, clipped at 46, with a 6 by 6-bit square and a shift instead
+of a full multiplier.
 
 4.2 Span tree
 -------------
@@ -158,7 +158,8 @@ winning middle state. At 320 lanes the tree holds 300 products per word.
 ------------
 
 F1 forms alpha from the warm-up and beta from the tail of every block, and
-loads the carry. F2 forms u with s_u from alpha and Y, and v with e_v from Z
+loads the carry. Of h(2K - 2) the carry keeps only the four column minimums,
+which are all that alpha reads of it. F2 forms u with s_u from alpha and Y, and v with e_v from Z
 and beta. C1 chooses m* and selects the block's survivors. Every block reads
 half-blocks that the tree computes anyway for its neighbours, so nothing in a
 word waits for a later word.
