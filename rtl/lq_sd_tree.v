@@ -158,8 +158,11 @@ module lq_sd_tree #(
           assign first_surv  = level_surv[IN_SBASE+(2*pair)*IN_SPAN_S+:IN_SPAN_S];
           assign second_surv = level_surv[IN_SBASE+(2*pair+1)*IN_SPAN_S+:IN_SPAN_S];
         end else begin : g_step
-          assign first_surv  = {(LQ_SD_ENTRIES * IN_PORT_W) {1'b0}};
-          assign second_surv = {(LQ_SD_ENTRIES * IN_PORT_W) {1'b0}};
+          // Single steps carry no survivor, and the product leaves these open
+          localparam [LQ_SD_ENTRIES*IN_PORT_W-1:0] NO_SURV = 0;
+
+          assign first_surv  = NO_SURV;
+          assign second_surv = NO_SURV;
         end
 
         lq_sd_product #(
