@@ -58,6 +58,7 @@ SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|"
 def candidates(path):
     rows = []
     in_function = False
+    in_sink = False
     with open(path) as handle:
         for number, text in enumerate(handle, start=1):
             line = text.rstrip("\n")
@@ -67,7 +68,13 @@ def candidates(path):
             if re.match(r"^\s*endfunction\b", line):
                 in_function = False
                 continue
-            if in_function or not line.strip() or SKIP.match(line):
+            # Nets kept only to quiet the unused-signal lint drive nothing
+            if re.search(r"lint_off UNUSEDSIGNAL", line):
+                in_sink = True
+            if re.search(r"lint_on UNUSEDSIGNAL", line):
+                in_sink = False
+                continue
+            if in_function or in_sink or not line.strip() or SKIP.match(line):
                 continue
             if "for (" in line or "localparam" in line:
                 continue
