@@ -13,15 +13,15 @@ JOBS       ?= $(shell nproc)
 SD_TOP        := lq_sd
 SD_LINT_SIZES := 320/32/10 32/32/8 8/4/8
 
-.PHONY: all lint lint-verilator lint-slang lint-sd-verilator lint-sd-slang test elab synth pnr \
-	formal channels mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-sd-verilator lint-sd-slang lint-sd-sizes test elab \
+	synth pnr formal channels mutants clean
 
 all: lint test elab
 
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-sd-verilator lint-sd-slang
+lint: lint-verilator lint-slang lint-sd-verilator lint-sd-slang lint-sd-sizes
 
 lint-verilator:
 	@for top in $(TOPS); do \
@@ -60,6 +60,20 @@ lint-sd-slang:
 	  $(SLANG) -Irtl/include -f rtl/$(SD_TOP).f -f rtl/$(SD_TOP)_sva.f --top $(SD_TOP) \
 	    -GLANES=$$1 -GBLOCK=$$2 -GADAPT_LANES=$$3 -q || exit 1; \
 	  echo "PASS slang $(SD_TOP) $$size"; \
+	done
+
+# Each illegal size must stop elaboration at the size check, by its name
+SD_BAD_SIZES := 96/48/8 16/2/8 40/32/8 32/32/5 64/32/32
+
+lint-sd-sizes:
+	@for size in $(SD_BAD_SIZES); do \
+	  set -- $$(echo $$size | tr / ' '); \
+	  if $(VERILATOR) --lint-only -Irtl/include -f rtl/$(SD_TOP).f --top-module $(SD_TOP) \
+	      -GLANES=$$1 -GBLOCK=$$2 -GADAPT_LANES=$$3 2>&1 | grep -q lq_error_illegal_sd_size; then \
+	    echo "PASS size check $(SD_TOP) $$size refused"; \
+	  else \
+	    echo "FAIL size check $(SD_TOP) $$size not refused"; exit 1; \
+	  fi; \
 	done
 
 # ----------------------------------------------------------------------------
