@@ -472,10 +472,9 @@ Offset  Register            Type  Contents
 0x028   ``REF_UNIT``        RW    grid unit [4:0], 0 to 21
 0x02C   ``COMMIT_COUNT``    RO    commits applied [31:0], wrapping
 0x030   ``UPDATE_COUNT``    RO    updates added [31:0], wrapping
-0x040   ``SHADOW_REF0``     RW    shadow entry i at 0x040 + 4i, i = 0 to 15,
-        to ``SHADOW_REF15``       signed [7:0]
-0x080   ``ACTIVE_REF0``     RO    active entry i at 0x080 + 4i, signed [7:0]
-        to ``ACTIVE_REF15``
+0x040   ``SHADOW_REFi``     RW    shadow entry i at 0x040 + 4i, i = 0 to 15,
+                                  signed [7:0]
+0x080   ``ACTIVE_REFi``     RO    active entry i at 0x080 + 4i, signed [7:0]
 0x0C0   ``ERR_WINDOW``      RW    log2 of the window in words [4:0], 0 to 24
 0x0C4   ``ERR_POWER_LO``    RO    snapshot [31:0]
 0x0C8   ``ERR_POWER_HI``    RO    copy of snapshot [47:32] in [15:0]
