@@ -26,8 +26,8 @@ std::complex<double> bessel4(double frequency, double f3) {
   return 105.0 / den;
 }
 
-double bin_frequency(int bin, int size) {
-  double fs = kSymbolRate * kOversample;
+double bin_frequency(int bin, int size, double symbol_rate) {
+  double fs = symbol_rate * kOversample;
   int signed_bin = bin < size / 2 ? bin : bin - size;
   return fs * signed_bin / size;
 }
@@ -191,7 +191,7 @@ Channel::Channel(const ChannelParams& params, uint64_t seed, bool quiet)
   double length = params_.fibre_km * 1e3;
   double power_gain = 0.0;
   for (int bin = 0; bin < size; ++bin) {
-    double f = bin_frequency(bin, size);
+    double f = bin_frequency(bin, size, params_.symbol_rate);
     double phase = kPi * dispersion * lambda * lambda * length * f * f / kLightSpeed;
     dispersion_[bin] = std::polar(1.0, phase);
     receiver_[bin] = bessel4(f, params_.rx_bandwidth_ghz * 1e9);
@@ -203,18 +203,20 @@ Channel::Channel(const ChannelParams& params, uint64_t seed, bool quiet)
   std::vector<std::complex<double>> work(size, 0.0);
   for (int t = 0; t < kOversample; ++t) work[t] = 1.0;
   fft_.forward(work);
-  for (int bin = 0; bin < size; ++bin) work[bin] *= bessel4(bin_frequency(bin, size), params_.tx_bandwidth_ghz * 1e9);
+  for (int bin = 0; bin < size; ++bin)
+    work[bin] *= bessel4(bin_frequency(bin, size, params_.symbol_rate), params_.tx_bandwidth_ghz * 1e9);
   fft_.inverse(work);
   tx_pulse_.resize(kPulseSymbols * kOversample);
   for (size_t t = 0; t < tx_pulse_.size(); ++t) tx_pulse_[t] = work[t].real();
 
   // RIN as white noise over the simulation bandwidth
-  rin_sigma_ = quiet_ ? 0.0 : std::sqrt(std::pow(10.0, params_.rin_db_hz / 10.0) * kSymbolRate * kOversample / 2.0);
+  rin_sigma_ =
+      quiet_ ? 0.0 : std::sqrt(std::pow(10.0, params_.rin_db_hz / 10.0) * params_.symbol_rate * kOversample / 2.0);
 
   rin_white_.assign(size, 0.0);
   thermal_white_.assign(size, 0.0);
   buffer_start_ = -static_cast<int64_t>(kSymbolLead) * kOversample;
-  ac_step_ = quiet_ ? 0.0 : 2.0 * kPi * params_.ac_corner_hz / (kSymbolRate * kOversample);
+  ac_step_ = quiet_ ? 0.0 : 2.0 * kPi * params_.ac_corner_hz / (params_.symbol_rate * kOversample);
 
   if (!quiet_) calibrate();
 }
@@ -255,8 +257,25 @@ void Channel::calibrate() {
 }
 
 void Channel::extend_symbols(int64_t last) {
-  while (static_cast<int64_t>(symbols_.size()) - kSymbolBase <= last)
-    symbols_.push_back(static_cast<uint8_t>(prbs_.level()));
+  while (static_cast<int64_t>(symbols_.size()) - kSymbolBase <= last) {
+    int value = prbs_.level();
+    if (precode_) {
+      int previous = symbols_.empty() ? 0 : symbols_.back();
+      data_.push_back(static_cast<uint8_t>(value));
+      value = (value - previous + 4) % 4;
+    }
+    symbols_.push_back(static_cast<uint8_t>(value));
+  }
+}
+
+void Channel::set_precode(bool enable) {
+  if (!symbols_.empty()) throw std::logic_error("Channel: precoding set after symbols were drawn");
+  precode_ = enable;
+}
+
+uint8_t Channel::data(int64_t symbol) {
+  uint8_t line = level(symbol);
+  return precode_ ? data_[symbol + kSymbolBase] : line;
 }
 
 uint8_t Channel::level(int64_t symbol) {

@@ -40,6 +40,7 @@ struct ChannelParams {
   double rx_bandwidth_ghz;
   double rin_db_hz;
   double ac_corner_hz;
+  double symbol_rate = kSymbolRate;
 };
 
 const std::vector<ChannelParams>& channel_table();
@@ -107,6 +108,12 @@ class Channel {
   double noise(int64_t index);
   uint8_t level(int64_t symbol);
 
+  // With precoding on, level() gives the line symbol a(n) = (d(n) - a(n-1))
+  // mod 4 and data() the PRBS symbol d(n). Set it before the first sample or
+  // symbol is requested, because symbols are drawn ahead of use.
+  void set_precode(bool enable);
+  uint8_t data(int64_t symbol);
+
   // Sample index of symbol 0 at phase code 64 (the pulse peak)
   int nominal_offset() const { return nominal_offset_; }
   double gain() const { return gain_; }
@@ -138,6 +145,8 @@ class Channel {
   Gaussian rin_source_;
   Gaussian thermal_source_;
   std::vector<uint8_t> symbols_;
+  std::vector<uint8_t> data_;
+  bool precode_ = false;
   std::vector<double> rin_white_;
   std::vector<double> thermal_white_;
 
