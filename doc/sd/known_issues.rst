@@ -1,0 +1,54 @@
+=======================
+ Lorca-SD known issues
+=======================
+
+1. Checks not run
+=================
+
+``make pnr`` has not been run on Lorca-SD, so the block has no layout at 32
+lanes, no routed-netlist equivalence proof and no netlist test. The timing
+figure at 320 lanes is the synthesis estimate at the slow corner (`Results
+<results.rst>`__). ``make sd_detect`` and ``make synth`` run outside the
+per-landing checks.
+
+2. Open failures
+================
+
+The following table lists the tests and measured targets that fail on the
+current RTL. A failing test stays in the suite and is reported by its target
+as a known failure, which does not fail the per-landing checks.
+
+==========================  ======================================================
+Test or target              Failing case
+==========================  ======================================================
+``sd_detect``,              The serial detector does not reach a symbol error
+``sd_detect32``, 2 km,      rate of 1e-4 at any noise level (0.18 without and
+with and without            0.10 with precoding at the lowest noise searched), so
+precoding                   the detection targets have no operating point on this
+                            stimulus. At 106.25 GBd the chirp and dispersion of
+                            the 2 km setting put a near-null in the channel
+                            response at about 42 GHz, and the 15-tap FFE leaves
+                            an error of about 10 LSB RMS without noise. The
+                            block's error rate is within 2 % of the serial
+                            detector's there (`Results <results.rst>`__).
+==========================  ======================================================
+
+3. Limitations
+==============
+
+The following weaknesses were found by reasoning, review or the tests and
+are left as they are.
+
+* The synthesized block has about 1.5 million cells at 320 lanes, above the
+  plan's estimate of 0.8 to 1.1 million. The level-1 sums of the span tree
+  and the 5,120 branch-metric squares take about 40 % of the gates.
+* The accumulators are seen by the tests only through their top 8 bits
+  (``SHADOW_REFi``), so the lower bits are compared with the model only by
+  their effect on later reads.
+* ``COMMIT_COUNT`` and ``UPDATE_COUNT`` wrapping at 0xFFFF_FFFF, the
+  saturation of the 64-bit PRBS count and an error power sum near 2^48 are
+  not reached by a test, because they need billions of words.
+* At BLOCK 4 many windows are tied, so the 8-lane tests compare decisions
+  with the model only, not with a clean-line or PRBS31 reference.
+* The fold checker sees half-block matrices, not branch metrics, so tie order
+  inside the tree is checked by the tree proof and the span tree bench only.

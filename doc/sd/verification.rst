@@ -1,0 +1,179 @@
+=========================
+ Lorca-SD verification
+=========================
+
+1. Models
+=========
+
+Two models check the RTL. The transaction-level model (``dv/sd/model``) is a
+bit-exact, cycle-based C++ model of ``lq_sd`` at its ports, written from the
+`Interface <interface.rst>`__ alone. It follows the bracketing and tie order
+of section 3, so it matches the RTL in every case, ties included, and it
+models the resets, the APB port, the reference sets and adaptation, the
+monitor and the PRBS31 checker cycle by cycle. Its detection core decides one
+word from its samples, set and carry, and is used alone by the detection
+runs. ``make sd_model_test`` checks the model against small independent
+computations: hand-worked min-plus products, exhaustive search over every
+path of BLOCK 4 windows, noiseless 1+D streams at 32 to 320 lanes, the tie
+case of the design review (case SD2), register resets and ``pslverr`` cases,
+commit, hold and tracking timing, saturation and the monitor windows.
+
+The serial detector (``dv/sd/detect``) is a double-precision Viterbi
+detector with the squared-difference metric, the same reference levels and
+full-length traceback. It keeps every survivor of a run and traces back once
+from the best final state, with ties at the lowest index. ``make
+sd_serial_check`` checks it on noiseless input, on three tie cases and
+against exhaustive search.
+
+2. Stimuli
+==========
+
+The detection runs use three stimuli, each with and without a 1/(1+D) mod 4
+precoder at the transmitter. Data symbols come from the team's PRBS31 source,
+and symbol errors are counted on the data after the decode, for the block and
+the serial detector alike.
+
+=========  ====================================================================
+Stimulus   Samples
+=========  ====================================================================
+ideal      16 x (A[a(n)] + A[a(n-1)]) plus white Gaussian noise, rounded and
+           clipped to 8 bits
+eye80      the same with PAM4 levels -3, -0.857, 0.857 and 3, so the inner eye
+           is 80 % of the outer ones
+500m, 2km  the optical channel model at 106.25 GBd on its 500 m and 2 km
+           settings, thermal noise added at the receiver, equalized to the
+           1+D target by a 15-tap double-precision FFE (least squares on a
+           noise-free run) and rounded to 8 bits
+=========  ====================================================================
+
+``make sd_noise_gen`` finds, for each stimulus and precoding case, the noise
+at which the serial detector reaches a symbol error rate of 1e-4 over 2^22
+symbols, by bisection on a fixed seed, and writes
+``dv/tests/cases/sd_noise_levels.txt``. The true conditional mean of every
+transition is analytic for the first two stimuli and measured on each run for
+the optical one. The serial detector uses the means, and the block's frozen
+runs use them rounded to 8 bits.
+
+3. Top-level tests
+==================
+
+The harness (``dv/sd/tb``) drives the verilated top and the model with the
+same pins in every cycle and compares ``dec_valid``, ``dec_data``,
+``prdata``, ``pready`` and ``pslverr`` in every cycle. It starts from random
+initial state, with assertions on, a cycle watchdog, ``rst_n`` changed
+between clock edges and both blocking and split APB transfers. ``make
+sd_tb_test`` runs every test on seeds 1 and 2 at 32 lanes (sd32) and at 8
+lanes with BLOCK 4 (sd8), and the tests that need the shipped size at 320
+lanes (sd320). The tests are listed in the following table.
+
+============================  =================================================
+Test                          Stimulus and check
+============================  =================================================
+``stream_random``             1+D PAM4 with noise and random bytes, random gaps
+``stream_hold_toggle``        ``hold`` toggled under adaptation
+``corner_full_scale``         +127 and -128 on every lane
+``precode_switch``            ``PRECODE`` switched between valid words
+``sd1_back_to_back``          continuous stream, block 0 against the carry
+``sd1_gapped``                gaps around every word, the tail waiting
+``sd1_carry_change``          a decision chain that changes in the carried
+                              half-block h(-1)
+``sd2_all_equal``             every sample equal, every window tied
+``sd2_tie_rich``              few distinct sample values, many ties
+``sd3_commit_consecutive``    ``COMMIT_INTVL`` 1 in acquisition, commits on
+                              consecutive words, sets read back
+``sd4_latency``               latency and lane alignment on a clean line
+``sd5_adapt_lanes``           every rotation in turn, error power per rotation
+                              and the final shadow set
+``adapt_hold_commit``         adaptation and software commits in the cycle
+                              ``hold`` rises, and with ``hold`` high
+``adapt_shadow_refusal``      shadow writes and commits refused while busy,
+                              pending or in the datapath reset, and the
+                              16-cycle drain
+``adapt_tracking``            tracking mode, every 64th word
+``adapt_intvl_zero``          ``COMMIT_INTVL`` 0 with updates
+``adapt_saturation``          ``STEP_ACQ`` 11 into both accumulator rails
+``monitor_err_power``         windows, snapshot and high-word copy, a window
+                              above 2^32
+``monitor_windows_wrap``      ``ERR_WINDOWS`` wrapping after 2^16 windows
+``monitor_prbs``              precoded PRBS31 with inverted bits, lock, count,
+                              clear and ``EN``
+``regs_reset_values``         every register after ``rst_n``
+``regs_read_write``           every writable field
+``regs_pslverr``              every ``pslverr`` rule
+``regs_random``               random accesses under traffic
+``reset_rst_n_traffic``       ``rst_n`` under traffic with non-zero
+                              accumulators, access in the first cycle after
+``reset_rst_n_in_dp_reset``   ``rst_n`` while the datapath reset is active
+``reset_dp_traffic``          ``CTRL.DP_RESET`` under traffic, access in the
+                              first cycle after
+``reset_dp_short``            datapath resets of 0 to 2 cycles between writes
+============================  =================================================
+
+Several tests also check values worked out from the specification alone:
+register resets, the ``pslverr`` rules, the drain of ``BUSY``, the latency
+and lane alignment on a clean line, the decided chain in the carried
+half-block, the error power of each rotation and a PRBS31 reference checker in
+which each inverted bit counts three times. ``make test-alt`` runs the sd8 and
+sd32 tests in the second simulator.
+
+4. Unit bench and proofs
+========================
+
+The span tree has a bench of its own (``make sd_tree_unit``) that compares
+every half-block matrix, metrics and survivors, with an independent C++
+min-plus reference in the specified bracketing, at LANES 32 with BLOCK 32 and
+at LANES 8 with BLOCK 4, on random, tie-rich, all-equal and full-scale
+metrics with valid gaps.
+
+``make sd_formal`` runs the proofs with SymbiYosys at LANES 8, BLOCK 4. The
+tasks are listed in the following table.
+
+======  ======================================================================
+Task    Property
+======  ======================================================================
+tree    every half-block matrix equals the bracketed product of its step
+        matrices, ties included, for free branch metrics (k-induction, depth
+        4, unbounded)
+tag     valid and tag pass unchanged through tree and decision
+        (k-induction, depth 8, unbounded)
+======  ======================================================================
+
+The bound checkers run in both simulators in every top-level test.
+``lq_sd_datapath_sva`` checks valid and tag through the stages and that the
+carry loads only on valid words, with the right value. ``lq_sd_fold_sva``
+recomputes each block's window with a serial recursion over the half-block
+matrices and checks the decided cost and, where the least cost is reached by
+one path, the decisions. ``lq_sd_adapt_sva`` checks the set tags, commit and
+pending rules, shadow write refusals and accumulator bounds, and
+``lq_sd_apb_sva`` the APB handshake, ``pready`` during reset, the error
+rules and the datapath reset timing.
+
+5. Mutants
+==========
+
+Rows M41 to M70 of ``dv/mutants/mutants.tsv`` are deliberate one-line faults
+drawn by ``make mutants_draw_sd`` over the lq_sd units, 16 in control logic.
+``make mutants`` applies each to a copy of the RTL and runs its test: the
+span tree bench for the tree and product rows, the size check of ``make
+lint`` and the top-level tests for the top's row, and the sd8 and sd32
+top-level tests for the others.
+
+6. Coverage
+===========
+
+``make sd_coverage`` measures line and branch coverage of the lq_sd RTL and
+counts the cover points of ``rtl/sva/lq_sd_cover_sva.sv``, each against the
+test named in ``dv/sd/coverage/cover_tests.tsv``.
+
+7. Detection runs
+=================
+
+``make sd_detect`` (320 lanes, outside the per-landing checks) and ``make
+sd_detect32`` (32 lanes, in them) run every stimulus and precoding case at
+the noise of ``sd_noise_levels.txt`` over 2^20 + 2^22 symbols. A frozen run
+writes the rounded true means to the shadow set, commits them with
+adaptation stopped and counts errors over the last 2^22 symbols. An adaptive
+run starts from the reset references with adaptation on. Both are compared
+with the serial detector on the same samples and window. A case whose serial
+error rate is not within a factor of two of 1e-4 has no operating point, and
+its lines are marked as such.
