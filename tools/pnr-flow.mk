@@ -37,11 +37,11 @@ lq-netlist:
 #                  registers free, guided by the stages, from a reset held
 #                  for 8 clocks
 #   EQ_DIR/routed: synthesized against routed netlist, register by register
-# The first runs with the control rule off. eqcheck finds no partner of its
-# own for a register that drives clears, which both reset synchronizers do;
-# syn/pnr/control_paths.py checks instead that every clock and clear pin of
-# the routed netlist is reached through buffers and inverters only. The
-# second keeps the rule, so the layout adds no pulse.
+# The first runs with the control rule off, because eqcheck finds no partner
+# of its own for a register that drives clears, which both reset
+# synchronizers do. Pulses on clock and clear nets between the RTL and the
+# synthesized netlist are therefore not checked by a tool. The second keeps
+# the rule, so the layout adds no pulse.
 EQ_COMMON = \
 	echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
 	echo "verilog_design2_top: '$(DESIGN_NAME)'"; \

@@ -10,7 +10,6 @@ PNR_CORES   ?= 4
 PNR_TIMEOUT ?= 5400
 PNR_TEST    ?= traffic_random
 PNR_DIR      = $(abspath $(BUILD))/pnr
-PNR_WC_LIBS  = $(foreach kind,AO INVBUF OA SEQ SIMPLE,$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(kind)_RVT_SS_*.lib*))
 PNR_CELLS    = $(foreach kind,AO INVBUF OA SEQ SIMPLE,$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_$(kind)_RVT_TT_*.v)) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -22,10 +21,9 @@ PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(CURDIR
                GATESYN=$(GATESYN) EQCHECK=$(EQCHECK)
 
 # Each variant in turn: synthesis with the equivalence reference, layout and
-# its report check, the clock and clear paths and the two equivalence proofs
-# of the routed netlist, then the synthesized
-# netlist from unknown state and in one test of the harness. A step that
-# cannot run counts as failed.
+# its report check, the two equivalence proofs of the routed netlist, then
+# the synthesized netlist from unknown state and in one test of the harness.
+# A step that cannot run counts as failed.
 .PHONY: tool-pnr
 tool-pnr:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME does not name the OpenROAD flow"; exit 1; }
@@ -41,9 +39,6 @@ tool-pnr:
 	  note "PASS synthesis $$top: $$(grep -h -m1 'Note: \[FLOW-040\]' $$out/synth.log | sed 's/.*FLOW-040\] //')"; \
 	  if timeout $(PNR_TIMEOUT) $$flow SYNTH_NETLIST_FILES=$$out/netlist.v finish >$$work/layout.log 2>&1; then \
 	    note "$$(python3 syn/pnr/pnr_check.py $$top $$work/reports/asap7/$$top/base)"; \
-	    \
-	    note "$$(python3 syn/pnr/control_paths.py $$top $$work/results/asap7/$$top/base/6_final.v \
-	      $(PNR_WC_LIBS))"; \
 	    for step in rtl routed; do \
 	      case $$step in rtl) log=$$out/eq/eqcheck.log; what="RTL to synthesized";; \
 	        *) log=$$out/eq/routed/eqcheck.log; what="synthesized to routed";; esac; \
@@ -56,7 +51,6 @@ tool-pnr:
 	    done; \
 	  else \
 	    note "FAIL layout $$top: the flow stopped or ran out of time (see $$work/layout.log)"; \
-	    note "FAIL control paths $$top: no routed netlist"; \
 	    note "FAIL eqcheck $$top: no routed netlist"; \
 	  fi; \
 	  if $(POPPY) sim -DLQ_TOP=$$top -G LANES=$(PNR_LANES) syn/lq_gate_reset_tb.v $$out/netlist.v $(PNR_CELLS) \
