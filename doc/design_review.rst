@@ -405,15 +405,16 @@ covers it.
      - The check reads the netlist with a tokenizer, fails on any statement it
        cannot read, takes every register and latch cell from the library and
        fails on two drivers, an open pin, a falling edge or a latch.
-     - The same netlists, each of which now fails (`Verification
-       <verification.rst>`__, section 9).
+     - None. The check was later removed, because a home-made netlist
+       checker is out of scope, and the gap it covered is listed in `Known
+       issues <known_issues.rst>`__, section 3.
    * - N2
      - medium
      - The polarity of clear paths was not checked, so an inverted reset or a
        clear tied asserted passed.
      - Each set and clear pin must be asserted by the reset source in reset,
        or tied inactive.
-     - The same netlists.
+     - None since the check was removed, as for N1.
    * - N3
      - medium
      - ``a_soft_reset_timing`` took ``CTRL.DP_RESET`` from the design's own

@@ -73,11 +73,11 @@ are left as they are in this release.
   understates the ring's share of the full-size block.
 * The proof of the synthesized netlist against the RTL does not look for
   pulses on clock and clear nets, because the equivalence tool finds no
-  partner for a reset synchronizer output that drives clears. The clock and
-  clear paths of the routed netlist are checked for buffers and inverters
-  only instead (`Results <results.rst>`__, section 7.2). Recovery and
-  removal at the clear pins are timed by the sign-off analysis of the
-  layout at both corners, not by that check.
+  partner for a reset synchronizer output that drives clears. No tool
+  checks for such pulses between the RTL and the synthesized netlist. The
+  second proof, synthesized against routed netlist, keeps the rule, so the
+  layout adds none. Recovery and removal at the clear pins are timed by the
+  sign-off analysis of the layout at both corners.
 * That proof shows that the synthesized netlist can replace the RTL, with
   the RTL's registers without reset powering up as serves. The stricter
   proof that both agree after reset whatever those registers hold ended

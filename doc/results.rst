@@ -500,7 +500,6 @@ Setup slack, BC            864.7            853.2
 Hold slack, BC             11.6             12.8
 Router DRC violations      0                0
 Unrouted nets              0                0
-Clock and clear paths      pass             pass
 RTL to synthesized         proved           proved
 Synthesized to routed      proved           proved
 Netlist reset from X       pass             pass
@@ -515,12 +514,10 @@ state of its registers without reset. Registers are free to be merged or
 removed, and the netlist must agree whatever value an x of the RTL
 reference holds. The second proves the routed netlist equal to the
 synthesized one register by register. The first step does not look for
-pulses on clock and clear nets, so a separate check
-(``syn/pnr/control_paths.py``) confirms that every clock pin of the routed
-netlist is reached from ``clk``, and every set and clear pin from ``rst_n``,
-one of the two reset synchronizers or a tie cell, through buffers and
-inverters only and with the polarity that asserts it in reset. Both steps
-take about a minute for each variant.
+pulses on clock and clear nets, and no other check does so between the RTL
+and the synthesized netlist (`Known issues <known_issues.rst>`__, section
+3). The second step keeps that rule. Both steps take about a minute for each
+variant.
 
 The netlist test is ``traffic_random`` of the top-level harness, run on the
 synthesized netlist against the model. In the reset test every flop starts

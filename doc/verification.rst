@@ -679,18 +679,12 @@ Check                      Pass criterion
 Layout                     every net routed, no router DRC violation, no negative setup
                            or hold slack at the WC and BC corners
                            (``syn/pnr/pnr_check.py`` on the flow's reports)
-Clock and clear paths      every register cell takes the rising edge and no latch is
-                           used, every clock pin is reached from ``clk`` with an even
-                           number of inversions, every set and clear pin from
-                           ``rst_n``, a reset synchronizer output or a tie cell, with
-                           the polarity that asserts it in reset or holds it
-                           inactive, through buffers and inverters only, and no net
-                           has two drivers (``syn/pnr/control_paths.py``)
 RTL to synthesized         equivalence tool, the synthesized netlist can replace the
                            RTL reference from a reset of eight clocks (registers
                            free, RTL registers without reset powering up as serves),
                            guided by the synthesis stages
-Synthesized to routed      equivalence tool, register by register
+Synthesized to routed      equivalence tool, register by register, with its rule
+                           against pulses on clock and clear nets
 Reset from X               ``syn/lq_gate_reset_tb.v`` on the synthesized netlist in the
                            second simulator, every flop unknown at the start, control
                            outputs known for 64 cycles after the release
@@ -698,10 +692,8 @@ Netlist test               ``traffic_random`` of the top-level harness on the
                            synthesized netlist in the second simulator, against the model
 =========================  ==============================================================
 
-The control path check failed on the netlists of the earlier datapath reset,
-whose synchronizer was cleared through an AND of ``rst_n`` and
-``CTRL.DP_RESET``, and passes since that reset enters the synchronizer as
-data. It was also run on 23 small netlists with logic, a second driver, a
-falling edge, a latch, an open or tied-asserted clear or an inverted reset
-on a clock or clear path, written to probe its parser, and it fails every
-one of them.
+The first equivalence step runs with the tool's rule against pulses on
+clock and clear nets turned off, because the tool finds no partner for a
+reset synchronizer output that drives clears. No check looks for such pulses
+between the RTL and the synthesized netlist (`Known issues
+<known_issues.rst>`__, section 3). The second step keeps the rule.

@@ -131,7 +131,6 @@ make target that measured it and the lane count.
 | Fixed-coefficient SNR loss against serial, 20 lanes   | `make channels`             | 0.02 to 0.15 dB                                                    |
 | Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | `lq_eq_ffe` 433,245 cells, `lq_eq_dfe` 491,766 cells, clock met by 35 and 33 ps (estimate) |
 | Layout at 20 lanes, WC and BC corners, 3.012 ns       | `make pnr`                  | both variants routed, 0 DRC, worst setup 111.5 ps, worst hold 11.6 ps |
-| Clock and clear paths of the routed netlists, 20 lanes | `make pnr`                 | buffers and inverters only, both variants                          |
 | Routed netlists against the RTL, 20 lanes             | `make pnr`                  | proved in two steps, both variants (RTL to synthesized one way from reset, synthesized to routed register by register) |
 | Synthesized netlist from X and in one test, 20 lanes  | `make pnr`                  | pass, both variants                                                |
 
