@@ -31,6 +31,15 @@ precoding                   the detection targets have no operating point on thi
                             an error of about 10 LSB RMS without noise. The
                             block's error rate is within 2 % of the serial
                             detector's there (`Results <results.rst>`__).
+``sd_formal``, task         The proof against a serial add-compare-select
+``fold_serial``             recursion times out at its first output step,
+                            because the solver must re-associate two networks of
+                            minimums over sums. The tasks ``fold`` and
+                            ``fold_path`` prove the same claim by a free path,
+                            but only with metrics held to 2 bits and 1 bit
+                            (`Verification <verification.rst>`__, section 4). At
+                            full width the claim rests on the fold checker in
+                            simulation.
 ==========================  ======================================================
 
 3. Limitations

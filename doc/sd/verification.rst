@@ -128,15 +128,39 @@ metrics with valid gaps.
 ``make sd_formal`` runs the proofs with SymbiYosys at LANES 8, BLOCK 4. The
 tasks are listed in the following table.
 
-======  ======================================================================
-Task    Property
-======  ======================================================================
-tree    every half-block matrix equals the bracketed product of its step
-        matrices, ties included, for free branch metrics (k-induction, depth
-        4, unbounded)
-tag     valid and tag pass unchanged through tree and decision
-        (k-induction, depth 8, unbounded)
-======  ======================================================================
+===============  =============================================================
+Task             Property
+===============  =============================================================
+``tree``         every half-block matrix equals the bracketed product of its
+                 step matrices, ties included, for free branch metrics
+                 (k-induction, depth 4, unbounded)
+``tag``          valid and tag pass unchanged through tree and decision
+                 (k-induction, depth 8, unbounded)
+``fold``         the decision unit alone, from free half-block matrices and
+                 survivors: the decided path, completed by its best warm-up
+                 and tail, costs no more than any free state sequence through
+                 the window matrices, and its survivors are those of the
+                 chosen entries (bounded, 8 cycles: reset, a first word on the
+                 cleared carry and a second word on a real carry, with and
+                 without a gap)
+``fold_path``    tree and decision from free branch metrics: the decided
+                 symbols, with their best warm-up and tail, cost no more than
+                 any free path of the window (bounded, 7 cycles)
+``fold_serial``  window cost and unique-path decisions against a serial
+                 add-compare-select recursion with path counts (bounded, one
+                 word)
+===============  =============================================================
+
+Free inputs of a bounded check are universally quantified, so the fold tasks
+show that the decided path has the least window cost for every input, and
+since it is a path of the window that cost is reached. Where exactly one path
+reaches the least cost, the decided path is that path, and a serial
+recursion with full traceback returns it too, so the decisions agree (design
+review, case SD2). The ``fold`` task holds each matrix metric to 2 bits and
+the ``fold_path`` task each branch metric to 1 bit, because the solver stalls on
+wider comparisons of sums. Wider values are covered by the fold checker in
+simulation. The ``fold_serial`` task does not finish and is reported as a known
+failure (`Known issues <known_issues.rst>`__).
 
 The bound checkers run in both simulators in every top-level test.
 ``lq_sd_datapath_sva`` checks valid and tag through the stages and that the

@@ -1,0 +1,80 @@
+# Proof size: LANES 8, BLOCK 4, ADAPT_LANES 8
+#   tree         span products, unbounded by k-induction
+#   tag          valid and tag through tree and fold, unbounded by k-induction
+#   fold         decisions against every state sequence of the window matrices,
+#                from free half-block matrices, bounded to 8 cycles
+#   fold_path    decisions against every path of the window, from free branch
+#                metrics through the tree, bounded to 7 cycles
+#   fold_serial  window cost and unique-path decisions against the serial
+#                recursion, bounded: checked in cycle 6 only, on the word that
+#                entered the tree in cycle 2, which is the first word after
+#                reset or follows one from cycle 1
+#
+# fold and fold_path take a free path of the window (start state and every
+# later state) and assert that the decided path, completed by its best warm-up
+# and best tail, costs no more. Free inputs are universally quantified, so the
+# decided path has the least window cost for every input, and it is a path of
+# the window, so that cost is reached. Where exactly one path reaches the least
+# cost, the decided path is that path, and a serial recursion with full
+# traceback returns it too, so the decisions agree. fold reaches paths through
+# the window matrices, whose entries the tree task proves to be the span
+# products, and checks that the decided survivors are those of the chosen
+# entries. fold_serial asks the solver to re-associate two minimum networks
+# and does not finish.
+#
+# Both free-path tasks hold each metric to its low VALUE_BITS bits. The
+# solver stalls on the comparisons beyond that, so larger values are covered
+# by simulation only.
+[tasks]
+tree
+tag
+fold
+fold_path
+fold_serial
+
+[options]
+tree: mode prove
+tree: depth 4
+tag: mode prove
+tag: depth 8
+fold: mode bmc
+fold: depth 8
+fold: timeout 300
+fold_path: mode bmc
+fold_path: depth 7
+fold_path: timeout 300
+fold_serial: mode bmc
+fold_serial: depth 7
+fold_serial: skip 6
+fold_serial: timeout 300
+
+[engines]
+tree: smtbmc yices
+tag: smtbmc yices
+fold: smtbmc yices
+fold_path: smtbmc bitwuzla
+fold_serial: smtbmc yices
+
+[script]
+tree: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_tree_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 lq_sd_half_ref.v lq_sd_tree_formal.sv
+tree: prep -top lq_sd_tree_formal
+tag: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_fold_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G CHECK_FOLD=0 lq_sd_serial_ref.v lq_sd_fold_formal.sv
+tag: prep -top lq_sd_fold_formal
+fold: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_decide_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G VALUE_BITS=2 lq_sd_decide_formal.sv
+fold: prep -top lq_sd_decide_formal
+fold_path: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_path_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G VALUE_BITS=1 lq_sd_half_ref.v lq_sd_path_sum.v lq_sd_path_formal.sv
+fold_path: prep -top lq_sd_path_formal
+fold_serial: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_fold_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G CHECK_FOLD=1 lq_sd_serial_ref.v lq_sd_fold_formal.sv
+fold_serial: prep -top lq_sd_fold_formal
+memory_map
+opt -fast
+
+[files]
+rtl
+dv/sd/formal/lq_sd_half_ref.v
+dv/sd/formal/lq_sd_tree_formal.sv
+dv/sd/formal/lq_sd_serial_ref.v
+dv/sd/formal/lq_sd_fold_formal.sv
+dv/sd/formal/lq_sd_path_sum.v
+dv/sd/formal/lq_sd_path_formal.sv
+dv/sd/formal/lq_sd_decide_formal.sv
