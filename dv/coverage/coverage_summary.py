@@ -9,6 +9,7 @@ named test does not reach it, or when the data, a table or a source file
 cannot be read."""
 
 import argparse
+import fnmatch
 import re
 import sys
 from collections import defaultdict
@@ -34,13 +35,14 @@ def text_lines(text, wanted):
             if line.strip() == wanted}
 
 
-# Each row names a file, the variant it holds for (both, ffe or dfe), a
-# scope and a reason. The scope is a constant function ("function NAME"),
+# Each row names a file, the variant it holds for (both or one of the
+# variants, whose name is part of its configurations' names), a scope and a
+# reason. The scope is a constant function ("function NAME"),
 # one source line given by its text ("line TEXT"), or one arm of the
 # branches on such a line ("branch ARM TEXT"), so a row follows its line
 # when the file changes.
 class Exclusions:
-    def __init__(self, path, root):
+    def __init__(self, path, root, variants):
         self.rows = []
         for number, row in enumerate(Path(path).read_text().splitlines(), start=1):
             if not row.strip() or row.startswith("#"):
@@ -49,7 +51,7 @@ class Exclusions:
             if len(fields) != 4 or not fields[3].strip():
                 raise ValueError(f"{path}:{number}: want file, variant, scope and reason")
             source, variant, scope, _ = fields
-            if variant not in ("both", "ffe", "dfe"):
+            if variant != "both" and variant not in variants:
                 raise ValueError(f"{path}:{number}: unknown variant '{variant}'")
             text = (root / source).read_text()
             kind, _, argument = scope.partition(" ")
@@ -87,14 +89,14 @@ class Exclusions:
 # ----------------------------------------------------------------------------
 # Lines and branches
 # ----------------------------------------------------------------------------
-def read_info(path):
+def read_info(path, files):
     lines = defaultdict(int)
     branches = defaultdict(int)
     source = None
     for text in Path(path).read_text().splitlines():
         if text.startswith("SF:"):
             match = re.search(r"(rtl/[^/]+\.v)$", text[3:])
-            source = match.group(1) if match else None
+            source = match.group(1) if match and fnmatch.fnmatch(match.group(1), files) else None
         elif source and text.startswith("DA:"):
             number, hits = text[3:].split(",")[:2]
             lines[(source, int(number))] += int(hits)
@@ -105,7 +107,7 @@ def read_info(path):
     return lines, branches
 
 
-def code_summary(label, lines, branches, excluded, limit, report, problems):
+def code_summary(label, lines, branches, excluded, limit, report, problems, per_file=False):
     if not lines:
         print(f"FAIL coverage {label}: no RTL lines")
         return 1
@@ -134,6 +136,17 @@ def code_summary(label, lines, branches, excluded, limit, report, problems):
         status |= verdict == "FAIL"
         print(f"{verdict} coverage {label} {name} {percent:.1f} % ({hit} of {total}, "
               f"limit {limit:.0f} %)")
+
+    # Figures of each file, for information only
+    if per_file:
+        for source in sorted({key[0] for key in lines}):
+            figures = []
+            for name, points in (("line", lines), ("branch", branches)):
+                counts = [hits for key, hits in points.items() if key[0] == source]
+                hit = sum(1 for hits in counts if hits > 0)
+                percent = 100.0 * hit / len(counts) if counts else 100.0
+                figures.append(f"{name} {percent:.1f} % ({hit} of {len(counts)})")
+            print(f"INFO coverage {label} {source} " + ", ".join(figures))
 
     report.append(f"# {label}: missed lines and branches")
     for key, hits in sorted(lines.items()):
@@ -224,6 +237,9 @@ def cover_summary(data, configs, named, report):
             print(f"FAIL cover points: {name} of the test table is not in the data")
             status = 1
             continue
+        if not any(test in ran[config] for config in configs):
+            print(f"FAIL cover points: {test}, named for {name}, ran in no variant")
+            status = 1
         for config in configs:
             if name in hits[config] and test in ran[config] and test not in tests[config][name]:
                 print(f"FAIL cover points {config}: {test} does not reach {name}")
@@ -251,9 +267,12 @@ def main():
     parser.add_argument("--tests", required=True, help="table of cover points and their tests")
     parser.add_argument("--report", required=True)
     parser.add_argument("--root", default=".", help="checkout that holds the RTL")
+    parser.add_argument("--files", default="rtl/*.v", help="RTL files counted, as a pattern")
+    parser.add_argument("--variants", default="ffe dfe", help="variant names of the exclusions")
+    parser.add_argument("--per-file", action="store_true", help="print the figures of each file")
     args = parser.parse_args()
 
-    exclusions = Exclusions(args.exclude, Path(args.root))
+    exclusions = Exclusions(args.exclude, Path(args.root), args.variants.split())
     configs = args.configs.split()
     report = []
     problems = set()
@@ -269,18 +288,19 @@ def main():
             print(f"FAIL coverage {config}: no lcov data")
             status = 1
             continue
-        lines, branches = read_info(infos[config])
+        lines, branches = read_info(infos[config], args.files)
         for key, hits in lines.items():
             merged_lines[key] += hits
         for key, hits in branches.items():
             merged_branches[key] += hits
         status |= code_summary(config, lines, branches, exclusions.select(config), args.limit,
-                               report, problems)
+                               report, problems, args.per_file)
 
     # Only rows for both variants apply to the union
     if len(infos) == len(configs):
         status |= code_summary("merged", merged_lines, merged_branches,
-                               exclusions.select("merged"), args.limit, report, problems)
+                               exclusions.select("merged"), args.limit, report, problems,
+                               args.per_file)
     else:
         print("FAIL coverage merged: a variant has no lcov data")
         status = 1

@@ -115,3 +115,92 @@ bind lq_sd_adapt lq_sd_adapt_sva #(
     .adp_update_g2    (adp_update_g2),
     .adp_delta_g2     (adp_delta_g2)
 );
+
+// Cover points
+bind lq_sd lq_sd_top_cover #(
+    .LANES(LANES)
+) u_top_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sd_rst_n   (sd_rst_n),
+    .sd_dp_rst_n(sd_dp_rst_n),
+    .in_valid   (in_valid),
+    .dp_in_valid(dp_in_valid),
+    .in_data    (in_data)
+);
+
+bind lq_sd_regs lq_sd_regs_cover u_regs_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .paddr      (paddr),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .pready     (pready),
+    .pslverr    (pslverr),
+    .dp_in_reset(dp_in_reset),
+    .adp_busy   (adp_busy),
+    .adp_pending(adp_pending)
+);
+
+bind lq_sd_adapt_set lq_sd_set_cover #(
+    .LANES      (LANES),
+    .BLOCK      (BLOCK),
+    .ADAPT_LANES(ADAPT_LANES)
+) u_set_cover (
+    .clk              (clk),
+    .dp_rst_n         (dp_rst_n),
+    .dp_in_reset      (dp_in_reset),
+    .hold             (hold),
+    .cfg_run          (cfg_run),
+    .cfg_commit_intvl (cfg_commit_intvl),
+    .reg_shadow_we    (reg_shadow_we),
+    .reg_commit       (reg_commit),
+    .adp_update_g2    (adp_update_g2),
+    .adp_delta_g2     (adp_delta_g2),
+    .adp_acc          (adp_acc),
+    .adp_apply        (adp_apply),
+    .adp_request      (adp_request),
+    .adp_pending_soft (adp_pending_soft),
+    .adp_pending_adapt(adp_pending_adapt),
+    .adp_tag          (adp_tag),
+    .adp_drain        (adp_drain)
+);
+
+bind lq_sd_adapt_error lq_sd_rotation_cover #(
+    .LANES      (LANES),
+    .BLOCK      (BLOCK),
+    .ADAPT_LANES(ADAPT_LANES)
+) u_rotation_cover (
+    .clk         (clk),
+    .dp_rst_n    (dp_rst_n),
+    .cfg_track   (cfg_track),
+    .adp_update  (adp_update),
+    .adp_rotation(adp_rotation)
+);
+
+bind lq_sd_monitor lq_sd_monitor_cover #(
+    .WORDS_W(WORDS_W)
+) u_monitor_cover (
+    .clk           (clk),
+    .dp_rst_n      (dp_rst_n),
+    .cfg_err_window(cfg_err_window),
+    .mon_valid_q2  (mon_valid_q2),
+    .mon_end_q2    (mon_end_q2),
+    .mon_words_next(mon_words_next),
+    .mon_close     (mon_close),
+    .mon_prbs_lock (mon_prbs_lock)
+);
+
+bind lq_sd_out lq_sd_out_cover u_out_cover (
+    .clk         (clk),
+    .dp_rst_n    (dp_rst_n),
+    .dec_valid_c1(dec_valid_c1),
+    .cfg_precode (cfg_precode)
+);
+
+bind lq_sd_decide lq_sd_carry_cover u_carry_cover (
+    .clk           (clk),
+    .dp_rst_n      (dp_rst_n),
+    .dec_carry_load(dec_carry_load)
+);

@@ -45,7 +45,8 @@ $(SD_TB_DIR)/common/%.o: dv/sd/model/%.cpp $(wildcard dv/sd/model/*.h)
 	$(SD_TB_CXX) $(SD_TB_CXXFLAGS) -c $< -o $@
 
 # ----------------------------------------------------------------------------
-# One configuration: name, lanes, block, adaptation lanes
+# One configuration: name, lanes, block, adaptation lanes, and optionally
+# extra Verilator flags and harness defines
 # ----------------------------------------------------------------------------
 # The harness objects see the RTL only through Vtop.h. Each object keeps a
 # copy of the Vtop.h it was compiled against, and an RTL change that keeps
@@ -53,7 +54,7 @@ $(SD_TB_DIR)/common/%.o: dv/sd/model/%.cpp $(wildcard dv/sd/model/*.h)
 define SD_TB_CONFIG_RULE
 $(SD_TB_DIR)/$(1)/Vtop.mk: $(SD_TB_RTL)
 	@mkdir -p $(SD_TB_DIR)/$(1)
-	$(VERILATOR) $(SD_TB_VFLAGS) -f rtl/lq_sd.f -f rtl/lq_sd_sva.f --top-module lq_sd \
+	$(VERILATOR) $(SD_TB_VFLAGS) $(5) -f rtl/lq_sd.f -f rtl/lq_sd_sva.f --top-module lq_sd \
 	  -GLANES=$(2) -GBLOCK=$(3) -GADAPT_LANES=$(4) -Mdir $(SD_TB_DIR)/$(1) \
 	  > $(SD_TB_DIR)/$(1)/verilate.log 2>&1 || (tail -n 20 $(SD_TB_DIR)/$(1)/verilate.log; exit 1)
 	@touch $$@
@@ -68,7 +69,7 @@ $(SD_TB_DIR)/$(1)/%.o: $(SD_TB_SRC)/%.cpp $(SD_TB_HEADERS) $(SD_TB_DIR)/$(1)/Vto
 	  touch $$@; \
 	else \
 	  echo "$(SD_TB_CXX) -c $$< -o $$@"; \
-	  $(SD_TB_CXX) $(SD_TB_CXXFLAGS) -I$(SD_TB_DIR)/$(1) -DSD_LANES=$(2) -DSD_BLOCK=$(3) \
+	  $(SD_TB_CXX) $(SD_TB_CXXFLAGS) $(6) -I$(SD_TB_DIR)/$(1) -DSD_LANES=$(2) -DSD_BLOCK=$(3) \
 	    -DSD_ADAPT_LANES=$(4) -c $$< -o $$@ && cp $(SD_TB_DIR)/$(1)/Vtop.h $$@.ports; \
 	fi
 
