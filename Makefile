@@ -14,7 +14,7 @@ SD_TOP        := lq_sd
 SD_LINT_SIZES := 320/32/10 32/32/8 8/4/8
 
 .PHONY: all lint lint-verilator lint-slang lint-sd-verilator lint-sd-slang lint-sd-sizes test elab \
-	synth pnr formal channels mutants clean
+	synth pnr formal channels mutants clean sd_test
 
 all: lint test elab
 
@@ -79,9 +79,13 @@ lint-sd-sizes:
 # ----------------------------------------------------------------------------
 # Tests, proof and channel runs
 # ----------------------------------------------------------------------------
-test: ffe_unit dfe_unit adapt_unit channel_check tb_test test-alt
+test: ffe_unit dfe_unit adapt_unit channel_check tb_test test-alt sd_test
 
-formal: formal_dfe formal_coef formal_adapt formal_seq formal_apb
+# Lorca-SD: model self-check, span tree bench, serial detector check and the
+# top-level tests at 320, 32 and 8 lanes
+sd_test: sd_model_test sd_tree_unit sd_serial_check sd_tb_test
+
+formal: formal_dfe formal_coef formal_adapt formal_seq formal_apb sd_formal
 
 channels: channel_runs
 
@@ -117,6 +121,12 @@ include dv/formal/apb/formal.mk
 include dv/channel/channel.mk
 include dv/perf/perf.mk
 include dv/mutants/mutants.mk
+include dv/sd/model/model.mk
+include dv/sd/tb/sd_tb.mk
+include dv/sd/coverage/coverage.mk
+include dv/sd/unit/tree/tree.mk
+include dv/sd/formal/formal.mk
+include dv/sd/detect/detect.mk
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk

@@ -55,3 +55,30 @@ mut_adapt_build:
 	@$(MAKE) --no-print-directory adapt_unit_build ADAPT_UNIT_CFGS="ffe20 dfe20"
 mut_adapt:
 	@$(MAKE) --no-print-directory adapt_unit ADAPT_UNIT_CFGS="ffe20 dfe20"
+
+# Lorca-SD draw, over its own units; the span tree rows go to its unit bench
+MUTANT_SEED_SD  ?= lorca-sd-1
+MUTANT_COUNT_SD ?= 30
+MUTANT_FILES_SD ?= $(sort $(wildcard rtl/lq_sd*.v))
+
+.PHONY: mutants_draw_sd mut_sd_tree_build mut_sd_tree mut_sd_top_build mut_sd_top mut_sd_size_build \
+	mut_sd_size
+
+mutants_draw_sd:
+	python3 dv/mutants/draw.py --table $(MUTANT_TABLE) --seed $(MUTANT_SEED_SD) \
+	  --count $(MUTANT_COUNT_SD) --test 'lq_sd_(tree|product)=mut_sd_tree' \
+	  --test 'lq_sd\.v=mut_sd_size' --test '.=mut_sd_top' \
+	  $(MUTANT_FILES_SD)
+
+mut_sd_tree_build:
+	@$(MAKE) --no-print-directory sd_tree_unit_build
+mut_sd_tree:
+	@$(MAKE) --no-print-directory sd_tree_unit
+mut_sd_top_build:
+	@$(MAKE) --no-print-directory sd_tb_build SD_TB_CONFIGS="sd8 sd32"
+mut_sd_top:
+	@$(MAKE) --no-print-directory sd_tb_test SD_TB_CONFIGS="sd8 sd32" SD_TB_SEEDS=1
+mut_sd_size_build: mut_sd_top_build
+mut_sd_size:
+	@$(MAKE) --no-print-directory lint-sd-sizes
+	@$(MAKE) --no-print-directory mut_sd_top

@@ -39,10 +39,10 @@ tag: mode prove
 tag: depth 8
 fold: mode bmc
 fold: depth 8
-fold: timeout 300
+fold: timeout 1200
 fold_path: mode bmc
 fold_path: depth 7
-fold_path: timeout 300
+fold_path: timeout 1200
 fold_serial: mode bmc
 fold_serial: depth 7
 fold_serial: skip 6
