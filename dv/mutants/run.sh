@@ -17,10 +17,14 @@ mkdir -p "$work"
 # Unmutated top-level build
 # ----------------------------------------------------------------------------
 # Every mutant copies the objects that no RTL line can change from here: the
-# model and its self-check, the channel, the harness and the Verilator
-# runtime. A failed build only means that each mutant builds them itself.
+# models and the equalizer's self-check, the channel, the harnesses and the
+# Verilator runtime. A failed build only means that each mutant builds them itself.
 make -C "$root" --no-print-directory -j"$jobs" BUILD="${BUILD:-build}" tb_build \
   "${BUILD:-build}/tb/model/lq_model_test" TB_CONFIGS="ffe20 dfe20" >"$work/base.log" 2>&1 || true
+if grep -q 'rtl/lq_sd' "$table"; then
+  make -C "$root" --no-print-directory -j"$jobs" BUILD="${BUILD:-build}" sd_tb_build \
+    SD_TB_CONFIGS="sd8 sd32" >>"$work/base.log" 2>&1 || true
+fi
 
 seed_build() {
   local dir=$1 base=$build/tb config
@@ -33,6 +37,16 @@ seed_build() {
     mkdir -p "$dir/build/tb/$config"
     cp -p "$base/$config"/lq_*.o "$base/$config"/lq_*.o.ports "$base/$config"/verilated*.o \
       "$base/$config"/verilated*.d "$base/$config"/libverilated.a "$dir/build/tb/$config/" 2>/dev/null
+  done
+  base=$build/sd/tb
+  [ -d "$base/common" ] || return 0
+  mkdir -p "$dir/build/sd/tb"
+  cp -pr "$base/common" "$dir/build/sd/tb/"
+  for config in sd8 sd32; do
+    [ -f "$base/$config/lq_sd_main.o.ports" ] || continue
+    mkdir -p "$dir/build/sd/tb/$config"
+    cp -p "$base/$config"/lq_sd_*.o "$base/$config"/lq_sd_*.o.ports "$base/$config"/verilated*.o \
+      "$base/$config"/verilated*.d "$base/$config"/libverilated.a "$dir/build/sd/tb/$config/" 2>/dev/null
   done
   return 0
 }
