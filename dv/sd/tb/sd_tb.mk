@@ -6,7 +6,7 @@ BUILD          ?= build
 VERILATOR      ?= verilator
 SD_TB_DIR      := $(BUILD)/sd/tb
 SD_TB_SRC      := dv/sd/tb
-SD_TB_CONFIGS  ?= sd32 sd8 sd320
+SD_TB_CONFIGS  ?= sd32 sd8 sd40 sd320
 SD_TB_SEEDS    ?= 1 2
 SD_TB_JOBS     ?= 3
 SD_TB_OPT      ?= -O1
@@ -82,6 +82,7 @@ endef
 $(eval $(call SD_TB_CONFIG_RULE,sd320,320,32,10))
 $(eval $(call SD_TB_CONFIG_RULE,sd32,32,32,8))
 $(eval $(call SD_TB_CONFIG_RULE,sd8,8,4,8))
+$(eval $(call SD_TB_CONFIG_RULE,sd40,40,8,10))
 
 sd_tb_build: $(foreach config,$(SD_TB_CONFIGS),$(SD_TB_DIR)/$(config)/lq_sd_tb)
 
