@@ -75,9 +75,9 @@ mut_sd_tree_build:
 mut_sd_tree:
 	@$(MAKE) --no-print-directory sd_tree_unit
 mut_sd_top_build:
-	@$(MAKE) --no-print-directory sd_tb_build SD_TB_CONFIGS="sd8 sd32"
+	@$(MAKE) --no-print-directory sd_tb_build SD_TB_CONFIGS="sd8 sd32 sd40"
 mut_sd_top:
-	@$(MAKE) --no-print-directory sd_tb_test SD_TB_CONFIGS="sd8 sd32" SD_TB_SEEDS=1
+	@$(MAKE) --no-print-directory sd_tb_test SD_TB_CONFIGS="sd8 sd32 sd40" SD_TB_SEEDS=1
 mut_sd_size_build: mut_sd_top_build
 mut_sd_size:
 	@$(MAKE) --no-print-directory lint-sd-sizes

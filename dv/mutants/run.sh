@@ -23,7 +23,7 @@ make -C "$root" --no-print-directory -j"$jobs" BUILD="${BUILD:-build}" tb_build 
   "${BUILD:-build}/tb/model/lq_model_test" TB_CONFIGS="ffe20 dfe20" >"$work/base.log" 2>&1 || true
 if grep -q 'rtl/lq_sd' "$table"; then
   make -C "$root" --no-print-directory -j"$jobs" BUILD="${BUILD:-build}" sd_tb_build \
-    SD_TB_CONFIGS="sd8 sd32" >>"$work/base.log" 2>&1 || true
+    SD_TB_CONFIGS="sd8 sd32 sd40" >>"$work/base.log" 2>&1 || true
 fi
 
 seed_build() {
@@ -42,7 +42,7 @@ seed_build() {
   [ -d "$base/common" ] || return 0
   mkdir -p "$dir/build/sd/tb"
   cp -pr "$base/common" "$dir/build/sd/tb/"
-  for config in sd8 sd32; do
+  for config in sd8 sd32 sd40; do
     [ -f "$base/$config/lq_sd_main.o.ports" ] || continue
     mkdir -p "$dir/build/sd/tb/$config"
     cp -p "$base/$config"/lq_sd_*.o "$base/$config"/lq_sd_*.o.ports "$base/$config"/verilated*.o \
