@@ -57,7 +57,9 @@ are left as they are.
 * ``COMMIT_COUNT`` and ``UPDATE_COUNT`` wrapping at 0xFFFF_FFFF, the
   saturation of the 64-bit PRBS count and an error power sum near 2^48 are
   not reached by a test, because they need billions of words.
-* At BLOCK 4 many windows are tied, so the 8-lane tests compare decisions
-  with the model only, not with a clean-line or PRBS31 reference.
+* At BLOCK 4 and 8 many windows are tied, because a noiseless 1+D line has
+  paths of equal cost that differ by alternating level steps, so the 8 and
+  40-lane tests compare decisions with the model only, not with a clean-line
+  reference, and the 8-lane tests not with a PRBS31 reference either.
 * The fold checker sees half-block matrices, not branch metrics, so tie order
   inside the tree is checked by the tree proof and the span tree bench only.

@@ -1,0 +1,118 @@
+==================
+ Lorca-SD results
+==================
+
+1. Detection
+============
+
+The detection targets were measured by ``make sd_detect`` at 320 lanes and
+by ``make sd_detect32`` at 32 lanes, on every stimulus and precoding case of
+`Verification <verification.rst>`__, section 2, at the noise where the serial
+detector reaches a symbol error rate of 1e-4. Errors are counted over 2^22
+symbols after the first 2^20. The following table gives the noise of each
+case and the error rates at 32 lanes. The ratio is the block's error rate
+over the serial detector's on the same samples, against a limit of 1.25 with
+the references frozen at the rounded true conditional means and 1.5 from the
+reset references with adaptation on.
+
+=========  =======  ======  =========  =========  ======  =========  ======
+Stimulus   Precode  Sigma   Serial     Frozen     Ratio   Adaptive   Ratio
+=========  =======  ======  =========  =========  ======  =========  ======
+ideal      off      5.065   9.394e-5   1.078e-4   1.147   1.078e-4   1.147
+ideal      on       5.278   9.727e-5   1.020e-4   1.049   1.059e-4   1.088
+eye80      off      4.991   9.441e-5   1.025e-4   1.086   1.173e-4   1.242
+eye80      on       4.994   9.537e-5   9.489e-5   0.995   9.918e-5   1.040
+500m       off      1.105   9.060e-5   9.513e-5   1.050   9.203e-5   1.016
+500m       on       1.185   9.584e-5   1.097e-4   1.144   1.040e-4   1.085
+2km        off      0.063   1.766e-1   1.767e-1   1.001   1.797e-1   1.018
+2km        on       0.063   1.044e-1   1.046e-1   1.002   1.065e-1   1.021
+=========  =======  ======  =========  =========  ======  =========  ======
+
+Sigma is in sample LSBs for the first two stimuli and in ADC LSBs ahead of
+the FFE for the optical ones. Every case with an operating point meets both
+targets at 32 lanes. On the 2 km stimulus the serial detector does not reach
+1e-4 at any noise, so those rows have no operating point and are listed in
+`Known issues <known_issues.rst>`__. In the ideal case without precoding the
+frozen and adaptive runs give the same error count, because the adapted
+references settle within one LSB of the grid, so its ratio of 1.147 comes
+from the windowed decision itself.
+
+The following table gives the ratios at 320 lanes, measured by ``make
+sd_detect``.
+
+=========  =======  ========  =========  ======  =========  ======
+Stimulus   Precode  Serial    Frozen     Ratio   Adaptive   Ratio
+=========  =======  ========  =========  ======  =========  ======
+ideal      off      9.39e-5   1.078e-4   1.147   1.118e-4   1.190
+ideal      on       9.73e-5   1.020e-4   1.049   1.025e-4   1.054
+eye80      off      9.44e-5   1.025e-4   1.086   1.085e-4   1.149
+eye80      on       9.54e-5   9.489e-5   0.995   9.394e-5   0.985
+500m       off      9.06e-5   9.513e-5   1.050   9.131e-5   1.008
+500m       on       9.58e-5   1.097e-4   1.144   1.054e-4   1.100
+2km        off      1.77e-1   1.767e-1   1.001   1.797e-1   1.018
+2km        on       1.04e-1   1.046e-1   1.002   1.060e-1   1.016
+=========  =======  ========  =========  ======  =========  ======
+
+The frozen runs give the same error counts as at 32 lanes, since each block's
+window is the same whatever the lane count. The adaptive runs differ, because 320 lanes adapt
+10 lanes of every 320-symbol word where 32 lanes adapt 8 of every 32, so the
+references see ten times fewer updates per symbol. Every case with an
+operating point meets both targets at 320 lanes too.
+
+2. Latency and throughput
+=========================
+
+``sd4_latency`` (``make sd_tb_test``) measures 10 cycles from the input port
+to the decision port at 320 and at 32 lanes, and 11 cycles counting the cycle
+in which the last half-block of a word waits for the next word, against the
+limit of 12. A word is accepted in every cycle, and every output word is
+compared with the model on continuous and gapped streams.
+
+3. Synthesis
+============
+
+``make synth SYNTH_TOPS=lq_sd`` synthesizes the block at 320 lanes with the
+ASAP7 RVT slow-corner libraries and a clock of 3.012 ns. The results are
+given in the following table.
+
+=======================  ====================================================
+Quantity                 Value
+=======================  ====================================================
+Cells                    1,499,727
+Flip-flops               134,824
+Cell area                191,922 um2
+Setup slack              +10 ps (estimate with wires, clock tree and port
+                         buffers)
+Worst path               PRBS31 enable to the PRBS error count
+=======================  ====================================================
+
+The span tree's level-1 sums take about 21 % of the gates and the 5,120
+branch-metric squares about 18 %, by the synthesis tool's own count. The
+block was not laid out (`Known issues <known_issues.rst>`__).
+
+4. Checks
+=========
+
+The per-landing checks gave the results in the following table on the
+current RTL.
+
+=====================================  ====================  =================================
+Check                                  Target                Result
+=====================================  ====================  =================================
+Lint, 320, 32 and 8 lanes              ``make lint``         clean, 5 illegal sizes refused
+Elaboration, 320 and 32 lanes          ``make elab``         no latch, loop, undriven or
+                                                             multiply driven net
+Model self-check                       ``make test``         632 passed, 0 failed
+Span tree bench, 32 and 8 lanes        ``make test``         16 passed, 0 failed
+Serial detector check                  ``make test``         10 passed, 0 failed
+Top-level tests, seeds 1 and 2         ``make test``         172 passed, 0 failed (27 per seed
+                                                             at 40, 32 and 8 lanes, 5 at 320)
+Second simulator, 8 and 32 lanes       ``make test``         27 and 27 passed, 0 failed
+Proofs, 8 lanes                        ``make formal``       ``tree``, ``tag``, ``fold`` and
+                                                             ``fold_path`` pass, ``fold_serial``
+                                                             times out (known)
+Mutants M41 to M70                     ``make mutants``      28 killed, M45 and M58 waived as
+                                                             equivalent
+Line and branch coverage               ``make sd_coverage``  100 % and 100 %, 29 of 29 cover
+                                                             points
+=====================================  ====================  =================================

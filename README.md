@@ -1,4 +1,11 @@
-# Lorca-EQ
+# Lorca
+
+Lorca is a repository of receive DSP blocks for 800G-DR8 optical modules,
+written in Verilog-2005. It holds two blocks, each usable alone with its own
+top, ports, registers, datasheet and checks: the Lorca-EQ equalizer and the
+Lorca-SD sequence detector.
+
+## Lorca-EQ
 
 Lorca-EQ is a parallel PAM4 receive equalizer for one 53.125 GBd IM/DD optical
 lane. It takes 160 seven-bit ADC samples per clock at 332.03 MHz and returns
@@ -30,7 +37,7 @@ itself from a cold start and then drops to a low-activity tracking mode.
              +-----------------------------------------------------------------+
 ```
 
-## Release 1.0
+### Release 1.0
 
 This is release 1.0 of both variants. For it, `.ci/run` (lint, test, elab,
 formal, mutants, coverage, converge20, swing20 and toggles20) passed on the
@@ -40,7 +47,7 @@ One measured target is missed and listed: `lq_eq_dfe` on the 2 km channel at
 10 dB below the nominal swing reaches 17.40 dB against a limit of 17.79 dB
 (`make swing`). No known issue corrupts data or hangs the block.
 
-## Features
+### Features
 
 - 160 lanes per clock, no stalls, fixed latency of 5 cycles (`lq_eq_ffe`)
   and 8 cycles (`lq_eq_dfe`) from ADC port to decision port.
@@ -67,6 +74,54 @@ One measured target is missed and listed: `lq_eq_dfe` on the 2 km channel at
   The block converges from the register reset values; software writes only
   the main tap position and starts the sequencer.
 
+## Lorca-SD
+
+Lorca-SD (`lq_sd`) is a maximum-likelihood 1+D sequence detector for one
+200 Gb/s PAM4 lane at 106.25 GBd. It takes 320 eight-bit samples per clock at
+332.03 MHz, equalized to the 1+D target, and returns 320 Gray-coded PAM4
+symbols per clock. It is a block of its own with its own ports, registers,
+datasheet and checks.
+
+```
+            +-----------+   +-----------+   +--------------+   +---------+
+ in_data -->| lq_sd_    |-->| lq_sd_    |-->| lq_sd_decide |-->| lq_sd_  |--+--> dec_data
+ 2560 bits  | metric    |   | tree      |   | window fold, |   | out     |  |    640 bits
+            | 16 per    |   | min-plus, |   | carry into   |   | precode |  |
+            | lane      |   | 4 levels  |   | next word    |   | Gray    |  v
+            +-----------+   +-----------+   +--------------+   +---------+ +-----------+
+                 ^  | samples                      | decisions           | lq_sd_    |
+      active set |  v                              v                     | monitor   |
+            +------------------------------------------------+          | error     |
+ hold ----->| lq_sd_adapt: errors, sign-error LMS, sets      |--------->| power,    |
+            +------------------------------------------------+          | PRBS31    |
+                 ^                                                       +-----------+
+            +-----------------------------------------------------------------+
+ APB3 <---->| lq_sd_regs                                                      |
+            +-----------------------------------------------------------------+
+```
+
+### Features
+
+- 320 lanes per clock, no stalls, latency 10 cycles from input port to
+  decision port, 11 counting the cycle in which the last half-block of a word
+  waits for the next word (limit 12).
+- 4-state trellis with 16 reference levels, so 1+D, 1+aD and unequal level
+  spacing are detected alike, and a 7-bit clipped squared-difference metric.
+- Min-plus matrix products over half-blocks of 16 symbols, one tree level
+  per stage, lowest-index ties, and windows of 64 symbols whose warm-up and
+  tail are the neighbouring half-blocks; the last two half-blocks of a word
+  carry into the next valid word.
+- Sign-error LMS of the 16 references on 10 rotating lanes, every word in
+  acquisition and every 64th word in tracking, 20-bit saturating
+  accumulators, shadow and active sets with atomic commits on word
+  boundaries, and a `hold` input that freezes adaptation.
+- Optional decoder of a 1/(1+D) mod 4 transmit precoder, carried across
+  words.
+- Windowed error power over the adaptation lanes and a PRBS31 checker with
+  lock and a 64-bit error count, read through snapshots.
+- APB3 register port without wait states, `rst_n` and a soft datapath reset,
+  each specified alone.
+
 ## Build and test
 
 Verilator 5.052, slang, Verible, Yosys with SymbiYosys and a C++17 compiler
@@ -74,19 +129,24 @@ are needed. Synthesis is used for the elaboration check, and the team's tool
 flow is described in [tools/README.rst](tools/README.rst).
 
 ```
-make lint      # Verilator -Wall and slang, both variants, 160 and 20 lanes
-make test      # unit testbenches and top-level tests against the model
-make elab      # elaboration by synthesis: latches, loops, undriven nets
-make formal    # proofs: DFE prefix, commits and tags, adaptation tokens, sequencer, APB
-make mutants   # deliberate one-line RTL faults, each against its test
-make coverage  # line and branch coverage of the RTL by the top-level tests
-make converge  # convergence target on the four channels, 160 lanes
-make swing     # 2 km with sub-ADC offsets and at reduced swing, 160 lanes
-make curve     # SNR against symbols from cold, block and serial equalizer
-make toggles   # register toggles of tracking against acquisition
-make channels  # fixed-coefficient runs on the four channels
-make synth     # synthesis of both variants for ASAP7, 160 lanes
-make pnr       # layout of both variants at 20 lanes, netlist checks
+make lint         # Verilator -Wall and slang: equalizer at 160 and 20 lanes,
+                  # lq_sd at 320, 32 and 8 lanes, and lq_sd's size check
+make test         # unit benches, models' self-checks and top-level tests of both blocks
+make elab         # elaboration by synthesis: latches, loops, undriven nets
+make formal       # proofs of both blocks
+make mutants      # deliberate one-line RTL faults, each against its test
+make coverage     # equalizer line and branch coverage and cover points
+make sd_coverage  # lq_sd line and branch coverage and cover points
+make converge     # equalizer convergence target on the four channels, 160 lanes
+make swing        # equalizer, 2 km with sub-ADC offsets and at reduced swing, 160 lanes
+make curve        # equalizer SNR against symbols from cold, block and serial
+make toggles      # equalizer register toggles of tracking against acquisition
+make channels     # equalizer fixed-coefficient runs on the four channels
+make sd_detect    # lq_sd detection targets, 320 lanes
+make sd_detect32  # lq_sd detection targets, 32 lanes
+make sd_noise_gen # lq_sd noise levels of the detection stimuli (generator)
+make synth        # synthesis for ASAP7: equalizer at 160 lanes, lq_sd at 320
+make pnr          # layout of both equalizer variants at 20 lanes, netlist checks
 ```
 
 `make pnr` needs the OpenROAD flow scripts with the ASAP7 platform in
@@ -94,18 +154,25 @@ make pnr       # layout of both variants at 20 lanes, netlist checks
 
 Every build goes into `build/`. Each test program ends with a line
 `N passed, N failed`. Continuous integration runs `.ci/run`, which calls
-`make lint test elab formal mutants coverage converge20 swing20 toggles20`
-and sums the results. `converge`, `swing`, `curve`, `toggles` and `synth`
-run outside it at the shipped size of 160 lanes, and `pnr` runs outside it
-at 20 lanes, the reduced size at which both variants are laid out whole.
+`make lint test elab formal mutants coverage sd_coverage converge20 swing20
+toggles20 sd_detect32` and sums the results. A known failure, listed in the
+datasheet's known issues, is printed as `KNOWN` and counted neither as passed
+nor as failed. `converge`, `swing`, `curve`, `toggles`, `sd_detect` and
+`synth` run outside it at the shipped sizes of 160 and 320 lanes, and `pnr`
+runs outside it at 20 lanes, the reduced size at which both equalizer
+variants are laid out whole.
 
 ## Documents
 
-The datasheet is in [doc/](doc/index.rst): design, interface and register
-map, channel model, measured results, verification plan, design review and
-known issues.
+The datasheets are in [doc/](doc/index.rst) for Lorca-EQ and in
+[doc/sd/](doc/sd/index.rst) for Lorca-SD: design, interface and register
+map, results, verification plan, design review and known issues, and the
+channel model of the equalizer. Software sees the blocks through
+`sw/lq_eq_regs.h` and `sw/lq_sd_regs.h`.
 
 ## Results
+
+### Lorca-EQ
 
 The following figures were measured on the current RTL. Each row names the
 make target that measured it and the lane count.
@@ -142,3 +209,30 @@ synthesis estimate at the slow corner, because only the 20-lane size is laid
 out. Rows that name 160 lanes, and `make converge`, `swing`, `curve`,
 `toggles` and `synth`, come from the shipped size; `make pnr`, `coverage`,
 `channels` and the targets ending in 20 run at 20 lanes.
+
+### Lorca-SD
+
+The following figures were measured on the current RTL. Each row names the
+make target that measured it and the lane count.
+
+| Result                                                | Target                      | Value                                                              |
+|-------------------------------------------------------|-----------------------------|--------------------------------------------------------------------|
+| Lint at 320, 32 and 8 lanes, and the size check       | `make lint`                 | clean (Verilator `-Wall`, slang as Verilog-2005), 5 illegal sizes refused |
+| Top-level tests, 320, 40, 32 and 8 lanes, seeds 1 and 2 | `make test`               | 172 passed, 0 failed, every output and APB cycle against the model |
+| Top-level tests in the second simulator, 8 and 32 lanes | `make test`               | 27 and 27 passed, 0 failed                                         |
+| Model self-check, span tree bench, serial detector check | `make test`              | 632, 16 and 10 passed, 0 failed                                    |
+| Latency with the tail cycle, 320 and 32 lanes (limit 12) | `make test`              | 11 cycles (10 port to port)                                        |
+| Proofs at 8 lanes                                     | `make formal`               | 4 of 4 tasks pass (span products and tags unbounded, fold from matrices and from branch metrics bounded at reduced metric widths); the serial-recursion task is undecided (known) |
+| Elaboration: latches, loops, undriven nets            | `make elab`                 | none, 320 and 32 lanes                                             |
+| One-line RTL faults caught by their tests             | `make mutants`              | rows M41 to M70: 28 killed, 2 waived as equivalent (M45, M58) |
+| Line and branch coverage of the lq_sd RTL, 32 and 8 lanes | `make sd_coverage`      | 100 % and 100 % (limit 90 %), 29 of 29 cover points               |
+| Detection, frozen and adaptive, 32 lanes              | `make sd_detect32`          | 12 of 12 runs meet the targets, ratios 0.995 to 1.242; 2 km has no operating point (4 known) |
+| Detection, frozen and adaptive, 320 lanes             | `make sd_detect`            | 12 of 12 runs meet the targets, ratios 0.985 to 1.190; 2 km as at 32 lanes |
+| Synthesis at 320 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | 1,499,727 cells, 134,824 flip-flops, clock met by 10 ps (estimate) |
+
+The detection runs, with every stimulus and precoding case, the proofs and
+the synthesis are described in [doc/sd/results.rst](doc/sd/results.rst).
+The 2 km stimulus, the undecided serial-recursion proof and the missing
+layout are listed in [doc/sd/known_issues.rst](doc/sd/known_issues.rst).
+`make sd_detect` and `make synth` ran at 320 lanes; the other rows name their
+lane count.
