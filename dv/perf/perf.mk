@@ -5,6 +5,7 @@
 PERF_DIR      := $(BUILD)/perf
 PERF_SRC      := dv/perf
 PERF_JOBS     ?= 2
+PERF_CC_JOBS  ?= 4
 PERF_ARGS     ?=
 PERF_LEVELS   := dv/tests/cases/noise_levels.txt
 PERF_CHANNELS := b2b 500m 2km 3km
@@ -30,7 +31,7 @@ $(PERF_DIR)/$(1)$(2)/flops.txt: $(PERF_SRC)/list_flops.py $(wildcard rtl/*.v rtl
 	  $(PERF_UNITS) && mv $$@.tmp $$@
 
 $(PERF_DIR)/$(1)$(2)/perf: $(PERF_DIR)/$(1)$(2)/flops.txt $(PERF_CPP) $(PERF_HDR)
-	verilator --cc --exe --build -j 1 -O3 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --cc --exe --build -j $(PERF_CC_JOBS) -O3 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module lq_eq_$(1) -GLANES=$(2) -Irtl/include -f rtl/lq_eq_$(1).f $(PERF_DIR)/$(1)$(2)/flops.vlt \
 	  --Mdir $(PERF_DIR)/$(1)$(2) -o perf -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	  -CFLAGS "-O2 -std=c++17 $(PERF_INC) -DLQ_PERF_LANES=$(2) -DLQ_PERF_DFE=$(3)" \
