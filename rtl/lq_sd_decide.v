@@ -42,6 +42,7 @@ module lq_sd_decide #(
   localparam integer END_VEC_W  = STATES * SYM_W;
   localparam integer BLOCK_W    = BLOCK * SYM_W;
   localparam integer LEVEL_W    = LANES * SYM_W;
+  localparam integer PICK_W     = COST_W;
   // verilog_format: on
 
   // ==========================================================================
@@ -59,34 +60,9 @@ module lq_sd_decide #(
   output reg [LQ_SD_TAG_W-1:0] dec_tag_c1;
   output reg [LEVEL_W-1:0] dec_level_c1;
 
-  // One-hot position of the least of four values, the lowest index on ties.
-  // Narrower values are compared zero-extended to the cost width.
-  function [STATES-1:0] pick_lowest;
-    input [STATES*COST_W-1:0] values;
-    reg [COST_W-1:0] value0;
-    reg [COST_W-1:0] value1;
-    reg [COST_W-1:0] value2;
-    reg [COST_W-1:0] value3;
-    reg le01, le02, le03, le12, le13, le23;
-    begin
-      value0         = values[0*COST_W+:COST_W];
-      value1         = values[1*COST_W+:COST_W];
-      value2         = values[2*COST_W+:COST_W];
-      value3         = values[3*COST_W+:COST_W];
-      le01           = value0 <= value1;
-      le02           = value0 <= value2;
-      le03           = value0 <= value3;
-      le12           = value1 <= value2;
-      le13           = value1 <= value3;
-      le23           = value2 <= value3;
-      pick_lowest[0] = le01 & le02 & le03;
-      pick_lowest[1] = !le01 & le12 & le13;
-      pick_lowest[2] = !le02 & !le12 & le23;
-      pick_lowest[3] = !le03 & !le13 & !le23;
-    end
-  endfunction
+  `include "lq_sd_pick.vh"
 
-  // Least of four half-block metrics
+  // Least of four half-block metrics, compared zero-extended to the cost width
   function [HM_W-1:0] least_metric;
     input [VEC_W-1:0] values;
     reg     [STATES*COST_W-1:0] wide;

@@ -111,28 +111,25 @@ module lq_sd_monitor (
   reg                mon_valid_q2;
   reg  [SQSUM_W-1:0] mon_sqsum_q2;
   wire [SQSUM_W-1:0] mon_sqsum_q1;
+  wire [SQSUM_W-1:0] node         [1:2*LEAVES-1];
 
   generate
-    begin : g_sum
-      wire [SQSUM_W-1:0] node[1:2*LEAVES-1];
-
-      for (lane = 0; lane < LEAVES; lane = lane + 1) begin : g_leaf
-        if (lane < ADAPT_LANES) begin : g_lane
-          assign node[LEAVES+lane] = {
-            {(SQSUM_W - LQ_SD_SQ_W) {1'b0}}, mon_square_q1[lane*LQ_SD_SQ_W+:LQ_SD_SQ_W]
-          };
-        end else begin : g_pad
-          assign node[LEAVES+lane] = {SQSUM_W{1'b0}};
-        end
+    for (lane = 0; lane < LEAVES; lane = lane + 1) begin : g_leaf
+      if (lane < ADAPT_LANES) begin : g_lane
+        assign node[LEAVES+lane] = {
+          {(SQSUM_W - LQ_SD_SQ_W) {1'b0}}, mon_square_q1[lane*LQ_SD_SQ_W+:LQ_SD_SQ_W]
+        };
+      end else begin : g_pad
+        assign node[LEAVES+lane] = {SQSUM_W{1'b0}};
       end
+    end
 
-      for (lane = 1; lane < LEAVES; lane = lane + 1) begin : g_node
-        assign node[lane] = node[2*lane] + node[2*lane+1];
-      end
-
-      assign mon_sqsum_q1 = node[1];
+    for (lane = 1; lane < LEAVES; lane = lane + 1) begin : g_node
+      assign node[lane] = node[2*lane] + node[2*lane+1];
     end
   endgenerate
+
+  assign mon_sqsum_q1 = node[1];
 
   always @(posedge clk or negedge dp_rst_n) begin
     if (!dp_rst_n) begin

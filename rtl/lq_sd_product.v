@@ -25,6 +25,7 @@ module lq_sd_product #(
   localparam integer SURV_PORT_W = (SURV_W > 0) ? SURV_W : 1;
   localparam integer JOINT_SYMS  = 2 * SYMS + 1;
   localparam integer JOINT_W     = SYM_W * JOINT_SYMS;
+  localparam integer PICK_W      = SUM_W;
   // verilog_format: on
 
   // ==========================================================================
@@ -42,31 +43,7 @@ module lq_sd_product #(
   output wire [ENTRIES*SUM_W-1:0] joint_metric;
   output wire [ENTRIES*JOINT_W-1:0] joint_surv;
 
-  // One-hot position of the least of four sums, the lowest index on ties
-  function [STATES-1:0] pick_lowest;
-    input [STATES*SUM_W-1:0] sums;
-    reg [SUM_W-1:0] sum0;
-    reg [SUM_W-1:0] sum1;
-    reg [SUM_W-1:0] sum2;
-    reg [SUM_W-1:0] sum3;
-    reg le01, le02, le03, le12, le13, le23;
-    begin
-      sum0           = sums[0*SUM_W+:SUM_W];
-      sum1           = sums[1*SUM_W+:SUM_W];
-      sum2           = sums[2*SUM_W+:SUM_W];
-      sum3           = sums[3*SUM_W+:SUM_W];
-      le01           = sum0 <= sum1;
-      le02           = sum0 <= sum2;
-      le03           = sum0 <= sum3;
-      le12           = sum1 <= sum2;
-      le13           = sum1 <= sum3;
-      le23           = sum2 <= sum3;
-      pick_lowest[0] = le01 & le02 & le03;
-      pick_lowest[1] = !le01 & le12 & le13;
-      pick_lowest[2] = !le02 & !le12 & le23;
-      pick_lowest[3] = !le03 & !le13 & !le23;
-    end
-  endfunction
+  `include "lq_sd_pick.vh"
 
   // ==========================================================================
   // Entries
