@@ -56,15 +56,15 @@ fold_path: smtbmc bitwuzla
 fold_serial: smtbmc yices
 
 [script]
-tree: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_tree_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 lq_sd_half_ref.v lq_sd_tree_formal.sv
+tree: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_tree_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 lq_sd_half_ref.v lq_sd_formal_stream.sv lq_sd_tree_formal.sv
 tree: prep -top lq_sd_tree_formal
-tag: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_fold_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G CHECK_FOLD=0 lq_sd_serial_ref.v lq_sd_fold_formal.sv
+tag: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_fold_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G CHECK_FOLD=0 lq_sd_serial_ref.v lq_sd_formal_stream.sv lq_sd_fold_formal.sv
 tag: prep -top lq_sd_fold_formal
-fold: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_decide_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G VALUE_BITS=2 lq_sd_decide_formal.sv
+fold: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_decide_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G VALUE_BITS=2 lq_sd_formal_stream.sv lq_sd_warm_tail.v lq_sd_decide_formal.sv
 fold: prep -top lq_sd_decide_formal
-fold_path: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_path_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G VALUE_BITS=1 lq_sd_half_ref.v lq_sd_path_sum.v lq_sd_path_formal.sv
+fold_path: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_path_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G VALUE_BITS=1 lq_sd_half_ref.v lq_sd_path_sum.v lq_sd_formal_stream.sv lq_sd_warm_tail.v lq_sd_path_formal.sv
 fold_path: prep -top lq_sd_path_formal
-fold_serial: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_fold_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G CHECK_FOLD=1 lq_sd_serial_ref.v lq_sd_fold_formal.sv
+fold_serial: read_slang -I rtl/include -y rtl --libext .v --top lq_sd_fold_formal -G LANES=8 -G BLOCK=4 -G ADAPT_LANES=8 -G CHECK_FOLD=1 lq_sd_serial_ref.v lq_sd_formal_stream.sv lq_sd_fold_formal.sv
 fold_serial: prep -top lq_sd_fold_formal
 memory_map
 opt -fast
@@ -78,3 +78,6 @@ dv/sd/formal/lq_sd_fold_formal.sv
 dv/sd/formal/lq_sd_path_sum.v
 dv/sd/formal/lq_sd_path_formal.sv
 dv/sd/formal/lq_sd_decide_formal.sv
+dv/sd/formal/lq_sd_formal_stream.sv
+dv/sd/formal/lq_sd_fold_chain.svh
+dv/sd/formal/lq_sd_warm_tail.v

@@ -28,6 +28,9 @@ module lq_sd_decide_formal #(
   localparam integer WORD_HS_W  = LQ_SD_HALVES * SURV_W;
   localparam integer EXT_HM_W   = WORD_HM_W + 2 * MATRIX_W;
   localparam integer EXT_HS_W   = WORD_HS_W + 2 * SURV_W;
+  localparam integer HALF_W     = MATRIX_W + SURV_W;
+  localparam integer WORD_W     = LQ_SD_HALVES * HALF_W;
+  localparam integer EXT_HALVES = LQ_SD_HALVES + 2;
   localparam integer DEC_W      = LANES * LQ_SD_SYM_W;
   localparam integer BLK_DEC_W  = BLOCK * LQ_SD_SYM_W;
   localparam integer HALF_SYM_W = LQ_SD_HALF * LQ_SD_SYM_W;
@@ -67,89 +70,51 @@ module lq_sd_decide_formal #(
   );
 
   // ==========================================================================
-  // Environment
+  // Reference words with the carried halves
   // ==========================================================================
-  reg started = 1'b0;
+  // The stream word holds each half-block matrix beside its survivors, so the
+  // carry of the last two halves takes both.
+  wire [           WORD_W-1:0] stream_word;
+  wire [            DELAY-1:0] ref_valid;
+  wire [EXT_HALVES*HALF_W-1:0] ref_word;
+  wire [         EXT_HM_W-1:0] ref_word_metric;
+  wire [         EXT_HS_W-1:0] ref_word_surv;
 
-  always @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  always @* begin
-    if (!started) begin
-      assume (!dp_rst_n);
-    end
-    if (!dp_rst_n) begin
-      assume (!tree_valid_t);
-    end
-  end
-
-  // Metric bits from VALUE_BITS up are held at 0, because the solver stalls
-  // on comparisons of full-width sums
-  genvar metric;
+  genvar half;
   generate
-    if (VALUE_BITS < LQ_SD_HM_W) begin : g_value
-      for (metric = 0; metric < LQ_SD_HALVES * LQ_SD_ENTRIES; metric = metric + 1) begin : g_metric
-        always @* begin
-          assume (tree_metric_t[metric*LQ_SD_HM_W+VALUE_BITS+:LQ_SD_HM_W-VALUE_BITS] == 0);
-        end
-      end
+    for (half = 0; half < LQ_SD_HALVES; half = half + 1) begin : g_stream
+      assign stream_word[half*HALF_W+:HALF_W] = {
+        tree_surv_t[half*SURV_W+:SURV_W], tree_metric_t[half*MATRIX_W+:MATRIX_W]
+      };
+    end
+
+    for (half = 0; half < EXT_HALVES; half = half + 1) begin : g_ref
+      assign ref_word_metric[half*MATRIX_W+:MATRIX_W] = ref_word[half*HALF_W+:MATRIX_W];
+      assign ref_word_surv[half*SURV_W+:SURV_W]       = ref_word[half*HALF_W+MATRIX_W+:SURV_W];
     end
   endgenerate
 
-  // ==========================================================================
-  // Reference words with the carried halves
-  // ==========================================================================
-  reg     [ 2*MATRIX_W-1:0] ref_prev_metric;
-  reg     [   2*SURV_W-1:0] ref_prev_surv;
-  reg     [      DELAY-1:0] ref_valid;
-  reg     [LQ_SD_TAG_W-1:0] ref_tag         [DELAY];
-  reg     [   EXT_HM_W-1:0] ref_metric      [DELAY];
-  reg     [   EXT_HS_W-1:0] ref_surv        [DELAY];
-  wire    [   EXT_HM_W-1:0] ref_word_metric;
-  wire    [   EXT_HS_W-1:0] ref_word_surv;
-
-  integer                   d;
-
-  always @(posedge clk or negedge dp_rst_n) begin
-    if (!dp_rst_n) begin
-      ref_prev_metric <= {(2 * MATRIX_W) {1'b0}};
-      ref_prev_surv   <= {(2 * SURV_W) {1'b0}};
-      ref_valid       <= {DELAY{1'b0}};
-    end else begin
-      ref_valid <= {ref_valid[DELAY-2:0], tree_valid_t};
-      if (tree_valid_t) begin
-        ref_prev_metric <= tree_metric_t[WORD_HM_W-1-:2*MATRIX_W];
-        ref_prev_surv   <= tree_surv_t[WORD_HS_W-1-:2*SURV_W];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    ref_tag[0]    <= tree_tag_t;
-    ref_metric[0] <= {tree_metric_t, ref_prev_metric};
-    ref_surv[0]   <= {tree_surv_t, ref_prev_surv};
-    for (d = 1; d < DELAY; d = d + 1) begin
-      ref_tag[d]    <= ref_tag[d-1];
-      ref_metric[d] <= ref_metric[d-1];
-      ref_surv[d]   <= ref_surv[d-1];
-    end
-  end
-
-  assign ref_word_metric = ref_metric[DELAY-1];
-  assign ref_word_surv   = ref_surv[DELAY-1];
-
-  // ==========================================================================
-  // Stream checks
-  // ==========================================================================
-  always @* begin
-    if (dp_rst_n) begin
-      assert (dec_valid_c1 == ref_valid[DELAY-1]);
-      if (dec_valid_c1) begin
-        assert (dec_tag_c1 == ref_tag[DELAY-1]);
-      end
-    end
-  end
+  lq_sd_formal_stream #(
+      .WORD_W    (WORD_W),
+      .CARRY_W   (2 * HALF_W),
+      .TAG_W     (LQ_SD_TAG_W),
+      .DELAY     (DELAY),
+      .METRICS   (LQ_SD_HALVES * LQ_SD_ENTRIES),
+      .METRIC_W  (LQ_SD_HM_W),
+      .VALUE_BITS(VALUE_BITS)
+  ) u_stream (
+      .clk      (clk),
+      .dp_rst_n (dp_rst_n),
+      .in_valid (tree_valid_t),
+      .in_tag   (tree_tag_t),
+      .in_word  (stream_word),
+      .in_metric(tree_metric_t),
+      .out_valid(dec_valid_c1),
+      .out_tag  (dec_tag_c1),
+      .ref_valid(ref_valid),
+      .ref_first(),
+      .ref_word (ref_word)
+  );
 
   // ==========================================================================
   // Decided entries against a free state sequence
@@ -170,8 +135,8 @@ module lq_sd_decide_formal #(
       wire    [  LQ_SD_SYM_W-1:0] free_start;
       wire    [4*LQ_SD_SYM_W-1:0] free_state;
       wire    [ LQ_SD_COST_W-1:0] free_cost;
-      reg     [ 4*LQ_SD_HM_W-1:0] alpha;
-      reg     [ 4*LQ_SD_HM_W-1:0] beta;
+      wire    [ 4*LQ_SD_HM_W-1:0] alpha;
+      wire    [ 4*LQ_SD_HM_W-1:0] beta;
       reg     [ LQ_SD_FOLD_W-1:0] first_cost;
       reg     [ LQ_SD_FOLD_W-1:0] first_sum;
       reg                         first_found;
@@ -179,8 +144,6 @@ module lq_sd_decide_formal #(
       reg     [   LQ_SD_HS_W-1:0] second_surv;
       reg     [ LQ_SD_COST_W-1:0] decided_cost;
 
-      integer                     s;
-      integer                     e;
       integer                     ds;
       integer                     de;
 
@@ -212,20 +175,14 @@ module lq_sd_decide_formal #(
       )});
 
       // Best warm-up into each state and best tail out of it
-      always @* begin
-        alpha = {(4 * LQ_SD_HM_W) {1'b1}};
-        beta  = {(4 * LQ_SD_HM_W) {1'b1}};
-        for (s = 0; s < 4; s = s + 1) begin
-          for (e = 0; e < 4; e = e + 1) begin
-            if (window_metric[(4*s+e)*LQ_SD_HM_W+:LQ_SD_HM_W] < alpha[e*LQ_SD_HM_W+:LQ_SD_HM_W]) begin
-              alpha[e*LQ_SD_HM_W+:LQ_SD_HM_W] = window_metric[(4*s+e)*LQ_SD_HM_W+:LQ_SD_HM_W];
-            end
-            if (window_metric[(48+4*s+e)*LQ_SD_HM_W+:LQ_SD_HM_W] < beta[s*LQ_SD_HM_W+:LQ_SD_HM_W]) begin
-              beta[s*LQ_SD_HM_W+:LQ_SD_HM_W] = window_metric[(48+4*s+e)*LQ_SD_HM_W+:LQ_SD_HM_W];
-            end
-          end
-        end
-      end
+      lq_sd_warm_tail #(
+          .METRIC_W(LQ_SD_HM_W)
+      ) u_edges (
+          .warm_metric(window_metric[0+:MATRIX_W]),
+          .tail_metric(window_metric[3*MATRIX_W+:MATRIX_W]),
+          .alpha      (alpha),
+          .beta       (beta)
+      );
 
       // Decided cost over the start states whose survivor was output
       always @* begin

@@ -21,17 +21,18 @@ module lq_sd_path_formal #(
   /* verilator lint_on UNUSEDPARAM */
 
   // verilog_format: off
-  localparam integer WORD_BM_W  = LANES * LQ_SD_ENTRIES * LQ_SD_BM_W;
-  localparam integer LANE_BM_W  = LQ_SD_ENTRIES * LQ_SD_BM_W;
-  localparam integer EXT_BM_W   = (LANES + BLOCK) * LANE_BM_W;
-  localparam integer WIN_BM_W   = 2 * BLOCK * LANE_BM_W;
-  localparam integer HALF_BM_W  = LQ_SD_HALF * LANE_BM_W;
-  localparam integer STEPS      = 2 * BLOCK;
-  localparam integer DEC_W      = LANES * LQ_SD_SYM_W;
-  localparam integer BLK_DEC_W  = BLOCK * LQ_SD_SYM_W;
-  localparam integer WIN_SYM_W  = STEPS * LQ_SD_SYM_W;
-  localparam integer HALF_SYM_W = LQ_SD_HALF * LQ_SD_SYM_W;
-  localparam integer DELAY      = LQ_SD_LEVELS + 3;
+  localparam integer WORD_BM_W   = LANES * LQ_SD_ENTRIES * LQ_SD_BM_W;
+  localparam integer LANE_BM_W   = LQ_SD_ENTRIES * LQ_SD_BM_W;
+  localparam integer EXT_BM_W    = (LANES + BLOCK) * LANE_BM_W;
+  localparam integer WIN_BM_W    = 2 * BLOCK * LANE_BM_W;
+  localparam integer HALF_BM_W   = LQ_SD_HALF * LANE_BM_W;
+  localparam integer STEPS       = 2 * BLOCK;
+  localparam integer DEC_W       = LANES * LQ_SD_SYM_W;
+  localparam integer BLK_DEC_W   = BLOCK * LQ_SD_SYM_W;
+  localparam integer WIN_SYM_W   = STEPS * LQ_SD_SYM_W;
+  localparam integer HALF_SYM_W  = LQ_SD_HALF * LQ_SD_SYM_W;
+  localparam integer DELAY       = LQ_SD_LEVELS + 3;
+  localparam integer CHECK_FIRST = 1;
   // verilog_format: on
 
   input clk;
@@ -42,134 +43,7 @@ module lq_sd_path_formal #(
   input [LQ_SD_BLOCKS*LQ_SD_SYM_W-1:0] path_start;
   input [LQ_SD_BLOCKS*WIN_SYM_W-1:0] path_level;
 
-  // ==========================================================================
-  // Units under proof
-  // ==========================================================================
-  wire                                  tree_valid_t;
-  wire [               LQ_SD_TAG_W-1:0] tree_tag_t;
-  wire [LQ_SD_HALVES*16*LQ_SD_HM_W-1:0] tree_metric_t;
-  wire [LQ_SD_HALVES*16*LQ_SD_HS_W-1:0] tree_surv_t;
-
-  wire                                  dec_valid_c1;
-  wire [               LQ_SD_TAG_W-1:0] dec_tag_c1;
-  wire [                     DEC_W-1:0] dec_level_c1;
-
-  lq_sd_tree #(
-      .LANES      (LANES),
-      .BLOCK      (BLOCK),
-      .ADAPT_LANES(ADAPT_LANES)
-  ) u_tree (
-      .clk          (clk),
-      .dp_rst_n     (dp_rst_n),
-      .met_valid_m1 (met_valid_m1),
-      .met_tag_m1   (met_tag_m1),
-      .met_bm_m1    (met_bm_m1),
-      .tree_valid_t (tree_valid_t),
-      .tree_tag_t   (tree_tag_t),
-      .tree_metric_t(tree_metric_t),
-      .tree_surv_t  (tree_surv_t)
-  );
-
-  lq_sd_decide #(
-      .LANES      (LANES),
-      .BLOCK      (BLOCK),
-      .ADAPT_LANES(ADAPT_LANES)
-  ) u_decide (
-      .clk          (clk),
-      .dp_rst_n     (dp_rst_n),
-      .tree_valid_t (tree_valid_t),
-      .tree_tag_t   (tree_tag_t),
-      .tree_metric_t(tree_metric_t),
-      .tree_surv_t  (tree_surv_t),
-      .dec_valid_c1 (dec_valid_c1),
-      .dec_tag_c1   (dec_tag_c1),
-      .dec_level_c1 (dec_level_c1)
-  );
-
-  // ==========================================================================
-  // Environment
-  // ==========================================================================
-  reg started = 1'b0;
-
-  always @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  always @* begin
-    if (!started) begin
-      assume (!dp_rst_n);
-    end
-    if (!dp_rst_n) begin
-      assume (!met_valid_m1);
-    end
-  end
-
-  // Metric bits from VALUE_BITS up are held at 0, because the solver stalls
-  // on comparisons of full-width sums
-  genvar metric;
-  generate
-    if (VALUE_BITS < LQ_SD_BM_W) begin : g_value
-      for (metric = 0; metric < LANES * LQ_SD_ENTRIES; metric = metric + 1) begin : g_metric
-        always @* begin
-          assume (met_bm_m1[metric*LQ_SD_BM_W+VALUE_BITS+:LQ_SD_BM_W-VALUE_BITS] == 0);
-        end
-      end
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Reference words
-  // ==========================================================================
-  // A cleared carry has zero metrics and zero survivors, which are the spans
-  // of all-zero branch metrics, so zero branch metrics stand for it.
-  reg     [BLOCK*LANE_BM_W-1:0] ref_prev_bm;
-  reg     [          DELAY-1:0] ref_valid;
-  reg     [          DELAY-1:0] ref_first;
-  reg     [    LQ_SD_TAG_W-1:0] ref_tag     [DELAY];
-  reg     [       EXT_BM_W-1:0] ref_ext_bm  [DELAY];
-  reg                           ref_seen;
-  wire    [       EXT_BM_W-1:0] ref_word_bm;
-
-  integer                       d;
-
-  assign ref_word_bm = ref_ext_bm[DELAY-1];
-
-  always @(posedge clk or negedge dp_rst_n) begin
-    if (!dp_rst_n) begin
-      ref_prev_bm <= {(BLOCK * LANE_BM_W) {1'b0}};
-      ref_valid   <= {DELAY{1'b0}};
-      ref_first   <= {DELAY{1'b0}};
-      ref_seen    <= 1'b0;
-    end else begin
-      ref_valid <= {ref_valid[DELAY-2:0], met_valid_m1};
-      ref_first <= {ref_first[DELAY-2:0], met_valid_m1 & !ref_seen};
-      if (met_valid_m1) begin
-        ref_prev_bm <= met_bm_m1[WORD_BM_W-1-:BLOCK*LANE_BM_W];
-        ref_seen    <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    ref_tag[0]    <= met_tag_m1;
-    ref_ext_bm[0] <= {met_bm_m1, ref_prev_bm};
-    for (d = 1; d < DELAY; d = d + 1) begin
-      ref_tag[d]    <= ref_tag[d-1];
-      ref_ext_bm[d] <= ref_ext_bm[d-1];
-    end
-  end
-
-  // ==========================================================================
-  // Stream checks
-  // ==========================================================================
-  always @* begin
-    if (dp_rst_n) begin
-      assert (dec_valid_c1 == ref_valid[DELAY-1]);
-      if (dec_valid_c1) begin
-        assert (dec_tag_c1 == ref_tag[DELAY-1]);
-      end
-    end
-  end
+  `include "lq_sd_fold_chain.svh"
 
   // ==========================================================================
   // Decided path against a free path
@@ -197,14 +71,12 @@ module lq_sd_path_formal #(
       wire    [   LQ_SD_HM_W-1:0] second_half;
       wire    [ LQ_SD_COST_W-1:0] free_cost;
       reg     [ LQ_SD_COST_W-1:0] decided_cost;
-      reg     [ 4*LQ_SD_HM_W-1:0] alpha;
-      reg     [ 4*LQ_SD_HM_W-1:0] beta;
+      wire    [ 4*LQ_SD_HM_W-1:0] alpha;
+      wire    [ 4*LQ_SD_HM_W-1:0] beta;
       reg     [ LQ_SD_FOLD_W-1:0] first_cost;
       reg     [ LQ_SD_FOLD_W-1:0] first_sum;
       reg     [ LQ_SD_FOLD_W-1:0] second_cost;
 
-      integer                     s;
-      integer                     e;
       integer                     i;
 
       assign window_bm     = ref_word_bm[blk*BLOCK*LANE_BM_W+:WIN_BM_W];
@@ -245,20 +117,14 @@ module lq_sd_path_formal #(
           .half_surv  (tail_surv)
       );
 
-      always @* begin
-        alpha = {(4 * LQ_SD_HM_W) {1'b1}};
-        beta  = {(4 * LQ_SD_HM_W) {1'b1}};
-        for (s = 0; s < 4; s = s + 1) begin
-          for (e = 0; e < 4; e = e + 1) begin
-            if (warm_metric[(4*s+e)*LQ_SD_HM_W+:LQ_SD_HM_W] < alpha[e*LQ_SD_HM_W+:LQ_SD_HM_W]) begin
-              alpha[e*LQ_SD_HM_W+:LQ_SD_HM_W] = warm_metric[(4*s+e)*LQ_SD_HM_W+:LQ_SD_HM_W];
-            end
-            if (tail_metric[(4*s+e)*LQ_SD_HM_W+:LQ_SD_HM_W] < beta[s*LQ_SD_HM_W+:LQ_SD_HM_W]) begin
-              beta[s*LQ_SD_HM_W+:LQ_SD_HM_W] = tail_metric[(4*s+e)*LQ_SD_HM_W+:LQ_SD_HM_W];
-            end
-          end
-        end
-      end
+      lq_sd_warm_tail #(
+          .METRIC_W(LQ_SD_HM_W)
+      ) u_edges (
+          .warm_metric(warm_metric),
+          .tail_metric(tail_metric),
+          .alpha      (alpha),
+          .beta       (beta)
+      );
 
       // Decided half-blocks, the first from each state it can start in
       for (state = 0; state < 4; state = state + 1) begin : g_first
@@ -300,17 +166,6 @@ module lq_sd_path_formal #(
       always @* begin
         if (dp_rst_n && dec_valid_c1) begin
           assert (decided_cost <= free_cost);
-        end
-      end
-    end
-  endgenerate
-
-  // Cleared carry: the first word's leading survivor symbols are 0
-  generate
-    if (LQ_SD_HALF > 1) begin : g_first
-      always @* begin
-        if (dp_rst_n && dec_valid_c1 && ref_first[DELAY-1]) begin
-          assert (dec_level_c1[0+:(LQ_SD_HALF-1)*LQ_SD_SYM_W] == 0);
         end
       end
     end

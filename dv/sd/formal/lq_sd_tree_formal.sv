@@ -22,6 +22,7 @@ module lq_sd_tree_formal #(
   localparam integer HALF_BM_W = LQ_SD_HALF * LQ_SD_ENTRIES * LQ_SD_BM_W;
   localparam integer MATRIX_W  = LQ_SD_ENTRIES * LQ_SD_HM_W;
   localparam integer SURV_W    = LQ_SD_ENTRIES * LQ_SD_HS_W;
+  localparam integer SPAN_W    = LQ_SD_HALVES * (MATRIX_W + SURV_W);
   localparam integer DELAY     = LQ_SD_LEVELS;
   // verilog_format: on
 
@@ -56,28 +57,11 @@ module lq_sd_tree_formal #(
   );
 
   // ==========================================================================
-  // Environment
-  // ==========================================================================
-  reg started = 1'b0;
-
-  always @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  always @* begin
-    if (!started) begin
-      assume (!dp_rst_n);
-    end
-    if (!dp_rst_n) begin
-      assume (!met_valid_m1);
-    end
-  end
-
-  // ==========================================================================
   // Reference spans, delayed by the tree levels
   // ==========================================================================
   wire [LQ_SD_HALVES*MATRIX_W-1:0] ref_metric;
   wire [  LQ_SD_HALVES*SURV_W-1:0] ref_surv;
+  wire [               SPAN_W-1:0] ref_span;
 
   genvar half;
   generate
@@ -92,43 +76,31 @@ module lq_sd_tree_formal #(
     end
   endgenerate
 
-  reg     [                  DELAY:0] ref_valid;
-  reg     [          LQ_SD_TAG_W-1:0] ref_tag     [DELAY];
-  reg     [LQ_SD_HALVES*MATRIX_W-1:0] ref_metric_q[DELAY];
-  reg     [  LQ_SD_HALVES*SURV_W-1:0] ref_surv_q  [DELAY];
-
-  integer                             d;
-
-  always @(posedge clk or negedge dp_rst_n) begin
-    if (!dp_rst_n) begin
-      ref_valid <= {(DELAY + 1) {1'b0}};
-    end else begin
-      ref_valid <= {ref_valid[DELAY-1:0], met_valid_m1};
-    end
-  end
-
-  always @(posedge clk) begin
-    ref_tag[0]      <= met_tag_m1;
-    ref_metric_q[0] <= ref_metric;
-    ref_surv_q[0]   <= ref_surv;
-    for (d = 1; d < DELAY; d = d + 1) begin
-      ref_tag[d]      <= ref_tag[d-1];
-      ref_metric_q[d] <= ref_metric_q[d-1];
-      ref_surv_q[d]   <= ref_surv_q[d-1];
-    end
-  end
+  lq_sd_formal_stream #(
+      .WORD_W(SPAN_W),
+      .TAG_W (LQ_SD_TAG_W),
+      .DELAY (DELAY)
+  ) u_stream (
+      .clk      (clk),
+      .dp_rst_n (dp_rst_n),
+      .in_valid (met_valid_m1),
+      .in_tag   (met_tag_m1),
+      .in_word  ({ref_surv, ref_metric}),
+      .in_metric(1'b0),
+      .out_valid(tree_valid_t),
+      .out_tag  (tree_tag_t),
+      .ref_valid(),
+      .ref_first(),
+      .ref_word (ref_span)
+  );
 
   // ==========================================================================
   // Checks
   // ==========================================================================
   always @* begin
-    if (dp_rst_n) begin
-      assert (tree_valid_t == ref_valid[DELAY-1]);
-      if (tree_valid_t) begin
-        assert (tree_tag_t == ref_tag[DELAY-1]);
-        assert (tree_metric_t == ref_metric_q[DELAY-1]);
-        assert (tree_surv_t == ref_surv_q[DELAY-1]);
-      end
+    if (dp_rst_n && tree_valid_t) begin
+      assert (tree_metric_t == ref_span[0+:LQ_SD_HALVES*MATRIX_W]);
+      assert (tree_surv_t == ref_span[LQ_SD_HALVES*MATRIX_W+:LQ_SD_HALVES*SURV_W]);
     end
   end
 
