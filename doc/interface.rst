@@ -815,16 +815,18 @@ E is the number of checks of an output word that are 1. A single line bit
 error is therefore counted three times.
 
 ``PRBS_STATUS.LOCK`` rises after 4 consecutive words with E = 0 and falls
-after a word with E >= LANES / 2. A word's E is added to the 64-bit
-saturating error count when ``LOCK`` was 1 before the word, so the word that
-breaks lock is counted. For a word on the output port in cycle u, ``LOCK``
-and the count change in cycle u + 4, and ``PRBS_ERR`` is set for a counted
-word with E > 0 and reads 1 from cycle u + 5. ``PRBS_CTRL.EN`` is taken as
-held in cycle u, so a word on the output port while ``EN`` is 0 is neither
-counted nor counted toward lock. ``LOCK`` reads 0 in every cycle in which
-``EN`` is 0, and in each such cycle the lock and the run of error-free words
-start again. The bit history advances with every output word whatever
-``EN`` is, and the ``PRBS_ERR_HI`` copy is cleared by the datapath reset.
+after a word with E >= LANES / 2. A word's E is added to the 64-bit saturating
+error count when ``LOCK`` was 1 before the word, so the word that breaks lock
+is counted. For a word on the output port in cycle u, ``LOCK`` and the count
+change in cycle u + 4, and ``PRBS_ERR`` is set for a counted word with E > 0
+and reads 1 from cycle u + 5. ``PRBS_CTRL.EN`` is taken as held in cycle u, so
+a word on the output port while ``EN`` is 0 is neither counted nor counted
+toward lock. ``LOCK`` reads 0 in every cycle in which ``EN`` is 0, and in each
+such cycle the lock and the run of error-free words start again. A word that
+left the port while ``EN`` was 0 is skipped when it reaches the checker, so it
+does not start the run again either. The bit history advances with every
+output word whatever ``EN`` is, and the ``PRBS_ERR_HI`` copy is cleared by the
+datapath reset.
 
 A read of ``PRBS_ERR_LO`` returns bits [31:0] of the count and copies bits
 [63:32] to ``PRBS_ERR_HI``, which returns that copy. ``CMD.PRBS_CLEAR`` in

@@ -86,8 +86,9 @@ module lq_monitor_prbs (
   // ==========================================================================
   // Word total E, P1 to P3
   // ==========================================================================
-  // EN travels as the tag of its word, taken in the port cycle, so a word that
-  // left the port while EN was 0 never counts toward the lock.
+  // EN travels as the tag of its word, taken in the port cycle. A word that
+  // left the port while EN was 0 is skipped at P3, so it neither counts nor
+  // restarts the run, which only EN at 0 in the present cycle does.
   wire             prbs_valid_p3;
   wire [ERR_W-1:0] prbs_errors_p3;
   wire             prbs_en_p3;
@@ -124,10 +125,10 @@ module lq_monitor_prbs (
     if (!rst_n) begin
       prbs_locked <= 1'b0;
       prbs_run    <= {RUN_W{1'b0}};
-    end else if (!cfg_prbs_en | (prbs_valid_p3 & ~prbs_en_p3)) begin
+    end else if (!cfg_prbs_en) begin
       prbs_locked <= 1'b0;
       prbs_run    <= {RUN_W{1'b0}};
-    end else if (prbs_valid_p3) begin
+    end else if (prbs_valid_p3 & prbs_en_p3) begin
       prbs_run <= prbs_run_next;
       if (prbs_run_next == LQ_PRBS_LOCK_RUN[RUN_W-1:0]) begin
         prbs_locked <= 1'b1;

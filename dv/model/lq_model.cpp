@@ -430,13 +430,15 @@ void LqModel::run_prbs(const Registers& held) {
   for (int v = kPrbsDelay - 1; v > 0; --v) prbs_en_held_[v] = prbs_en_held_[v - 1];
   prbs_en_held_[0] = held.prbs_en;
 
-  // EN as held in cycle u, for the word on the output port in u = now - 3
-  const bool enable = prbs_en_held_[kPrbsDelay - 1];
+  // EN of this cycle, and EN as held in cycle u for the word on the output
+  // port in u = now - 3
+  const bool enable = held.prbs_en;
+  const bool word_enable = prbs_en_held_[kPrbsDelay - 1];
 
   // Words up to c - 4 are cleared, the word of c - 3 is counted
   if (loop_writes_.prbs_clear) prbs_.count = 0;
 
-  // Lock falls while the checker is off, with or without words
+  // Lock and run start again in every cycle with EN at 0, with or without words
   if (!enable) LqMonitor::prbs_word(prbs_, 0, lanes_, false);
 
   while (!prbs_words_.empty() && prbs_words_.front().cycle + 3 <= now) {
@@ -444,7 +446,9 @@ void LqModel::run_prbs(const Registers& held) {
     prbs_words_.pop_front();
     if (word.cycle + 3 != now) continue;
     if (!word.known) prbs_unknown_ = true;
-    const bool raised = LqMonitor::prbs_word(prbs_, word.checks, lanes_, enable);
+    // A word that left the port with EN at 0, or lands in a cycle with EN at
+    // 0, is neither counted nor counted toward lock
+    const bool raised = enable && word_enable && LqMonitor::prbs_word(prbs_, word.checks, lanes_, true);
     if (prbs_unknown_)
       irq_unknown_ |= 1u << kIrqPrbsErr;
     else if (raised)

@@ -1373,8 +1373,10 @@ void test_monitor_cycles(bool dfe) {
   check(d.read(kRegPrbsStatus) == 1 && d.read(kRegPrbsErrLo) == 0,
         "history advances while EN is 0" + tag);
 
-  // EN as held in the output cycle u of the word. Input lane 0 leaves as
-  // output lane 2 and keeps its three checks in one word.
+  // EN falling in the output cycle u of the word or one cycle later. Input
+  // lane 0 leaves as output lane 2 and keeps its three checks in one word.
+  // Lock and run start again in the first cycle with EN at 0, so the word
+  // lands unlocked and is not counted in either case.
   auto send_error = [&]() {
     std::vector<uint8_t> levels = prbs_levels(lfsr, 20);
     levels[0] ^= 1;
@@ -1394,14 +1396,14 @@ void test_monitor_cycles(bool dfe) {
     const uint64_t word_u = send_error();
     d.write_at(held ? word_u : word_u - 1, kRegPrbsCtrl, 0);
     d.idle_until(word_u + 3);
-    const bool before = d.model.prbs().lock && d.model.prbs().count == 0;
+    const bool before = !d.model.prbs().lock && d.model.prbs().count == 0;
     d.step();
-    const bool at_u4 = d.model.prbs().lock == held && d.model.prbs().count == (held ? 3u : 0u);
+    const bool at_u4 = !d.model.prbs().lock && d.model.prbs().count == 0;
     d.step();
     const bool at_u5 = !d.model.prbs().lock;
     check(before && at_u4 && at_u5, "PRBS word of cycle u" + when + tag,
           std::to_string(before) + std::to_string(at_u4) + std::to_string(at_u5));
-    check(d.read(kRegPrbsErrLo) == (held ? 3u : 0u), "PRBS_ERR_LO" + when + tag);
+    check(d.read(kRegPrbsErrLo) == 0, "PRBS_ERR_LO" + when + tag);
   }
 }
 

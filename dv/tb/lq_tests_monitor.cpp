@@ -180,6 +180,75 @@ LQ_TEST(monitor_prbs_gaps, kBoth) {
   bench.expect_exact(150, "prbs_gaps");
 }
 
+// EN at 0 for two cycles while words are in flight. Word A leaves the port in
+// c with EN at 1 and lands after EN is back, so it starts the run again. Word
+// B leaves while EN is 0 and is skipped, so A and three later clean words lock
+// the checker, 4 cycles after the last of them is on the port.
+LQ_TEST(monitor_prbs_enable_gap, kBoth) {
+  start(bench);
+  PrbsLine line(0x3C6EF372);
+  bench.custom = [&line](std::vector<int>& samples) { line.fill(samples); };
+  uint64_t last_output = 0;
+  bench.observer = [&last_output](const LqPortCycle& port) {
+    if (port.dec_valid) last_output = port.cycle;
+  };
+
+  auto write_at = [&bench](uint64_t access, uint32_t data) {
+    bench.run_until(access - 1);
+    bench.write_ok(regs::kPrbsCtrl, data);
+    bench.expect(bench.harness.last_access_cycle() == access, "PRBS_CTRL write not in cycle %llu",
+                 static_cast<unsigned long long>(access));
+  };
+  auto read_at = [&bench](uint64_t access) {
+    bench.run_until(access - 1);
+    uint32_t value = bench.read_ok(regs::kPrbsStatus);
+    bench.expect(bench.harness.last_access_cycle() == access, "PRBS_STATUS read not in cycle %llu",
+                 static_cast<unsigned long long>(access));
+    return value;
+  };
+
+  // Port latency of a lone word
+  bench.write_ok(regs::kPrbsCtrl, 1);
+  uint64_t lone = bench.cycle() + 2;
+  bench.valid_cycles.insert(lone);
+  bench.run_until(lone + 40);
+  const uint64_t latency = last_output - lone;
+
+  for (int round = 0; round < 6; ++round) {
+    // Lock on words 8 cycles apart
+    uint64_t base = bench.cycle() + 2;
+    for (int w = 0; w < 8; ++w) bench.valid_cycles.insert(base + 8 * w);
+    bench.run_until(base + 56 + latency + 6);
+    bench.expect(bench.read_ok(regs::kPrbsStatus) == 1, "round %d: no lock before EN falls", round);
+
+    // A in c on the port, B in c + 1 or c + 2, C1 to C3 from c + 10
+    uint64_t a = bench.cycle() + 4;
+    uint64_t c = a + latency;
+    bool with_b = round % 3 != 2;
+    bench.valid_cycles.insert(a);
+    if (with_b) bench.valid_cycles.insert(a + 1 + round % 2);
+    uint64_t tail[3];
+    for (int k = 0; k < 3; ++k) {
+      tail[k] = a + 10 + 8 * k;
+      bench.valid_cycles.insert(tail[k]);
+    }
+    write_at(c, 0);
+    write_at(c + 2, 1);
+
+    uint64_t locked = tail[2] + latency + 4;
+    uint32_t early = read_at(locked - 1);
+    uint32_t lock = read_at(locked + 1);
+    bench.expect(early == 0 && lock == 1,
+                 "round %d, word B %s: PRBS_STATUS %u before and %u after the last word lands", round,
+                 with_b ? (round % 2 ? "in c + 2" : "in c + 1") : "absent", early, lock);
+    bench.run(10);
+  }
+  bench.custom = nullptr;
+  bench.observer = nullptr;
+  drain(bench);
+  bench.expect_exact(40, "prbs_enable_gap");
+}
+
 // ============================================================================
 // Error power and histogram
 // ============================================================================

@@ -292,10 +292,10 @@ module lq_monitor_sva (
     if (!rst_n) begin
       clean_run <= '0;
       locked    <= 1'b0;
-    end else if (!cfg_prbs_en || (update_valid && !update_en)) begin
+    end else if (!cfg_prbs_en) begin
       clean_run <= '0;
       locked    <= 1'b0;
-    end else if (update_valid) begin
+    end else if (update_valid && update_en) begin
       if (update_errors == 0) begin
         if (clean_run < RUN_W'(LQ_PRBS_LOCK_RUN)) begin
           clean_run <= clean_run + 1'b1;
