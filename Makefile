@@ -14,7 +14,8 @@ SD_TOP        := lq_sd
 SD_LINT_SIZES := 320/32/10 32/32/8 8/4/8
 
 .PHONY: all lint lint-verilator lint-slang lint-sd-verilator lint-sd-slang lint-sd-sizes test elab \
-	synth pnr formal channels mutants clean sd_test
+	synth pnr formal channels mutants clean sd_test test-full \
+	test-full-units test-full-eq test-full-sd
 
 all: lint test elab
 
@@ -82,8 +83,40 @@ lint-sd-sizes:
 test: ffe_unit dfe_unit adapt_unit channel_check tb_test test-alt sd_test
 
 # Lorca-SD: model self-check, span tree bench, serial detector check and the
-# top-level tests at 320, 32 and 8 lanes
+# top-level tests at 32, 8 and 40 lanes
 sd_test: sd_model_test sd_tree_unit sd_serial_check sd_tb_test
+
+# Unit benches and top-level tests at the shipped sizes, outside the
+# per-landing checks. Each part writes its own log, and every summary line of
+# the parts is added up; a part that fails without one counts once.
+TEST_FULL_PARTS := units eq sd
+
+test-full-units:
+	@$(MAKE) --no-print-directory ffe_unit FFE_UNIT_LANES=160
+	@$(MAKE) --no-print-directory dfe_unit DFE_UNIT_LANES=160
+	@$(MAKE) --no-print-directory adapt_unit ADAPT_UNIT_CFGS="ffe160 dfe160"
+test-full-eq:
+	@$(MAKE) --no-print-directory tb_test TB_CONFIGS="$(TB_FULL_CONFIGS)"
+test-full-sd:
+	@$(MAKE) --no-print-directory sd_tb_test SD_TB_CONFIGS="$(SD_TB_FULL_CONFIGS)"
+
+test-full:
+	@mkdir -p $(BUILD)
+	@passed=0; failed=0; \
+	for part in $(TEST_FULL_PARTS); do \
+	  log=$(BUILD)/test-full.$$part.log; \
+	  $(MAKE) --no-print-directory test-full-$$part > $$log 2>&1; status=$$?; \
+	  grep -vE '^[0-9]+ passed, [0-9]+ failed$$' $$log; \
+	  lines=$$(grep -cE '^[0-9]+ passed, [0-9]+ failed$$' $$log); \
+	  part_failed=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | awk '{s += $$3} END {print s + 0}'); \
+	  passed=$$((passed + $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | awk '{s += $$1} END {print s + 0}'))); \
+	  if [ $$lines -eq 0 ] || { [ $$status -ne 0 ] && [ $$part_failed -eq 0 ]; }; then \
+	    echo "FAIL test-full $$part: stopped without a failure count, see $$log"; part_failed=$$((part_failed + 1)); \
+	  fi; \
+	  failed=$$((failed + part_failed)); \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 formal: formal_dfe formal_coef formal_adapt formal_seq formal_apb sd_formal
 

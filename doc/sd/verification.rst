@@ -62,10 +62,12 @@ same pins in every cycle and compares ``dec_valid``, ``dec_data``,
 ``prdata``, ``pready`` and ``pslverr`` in every cycle. It starts from random
 initial state, with assertions on, a cycle watchdog, ``rst_n`` changed
 between clock edges and both blocking and split APB transfers. ``make
-sd_tb_test`` runs every test on seeds 1 and 2 at 32 lanes (sd32), at 8
-lanes with BLOCK 4 (sd8) and at 40 lanes with BLOCK 8 and 10 adaptation
-lanes (sd40, a two-level tree and an adaptation sum with unused leaves), and
-the tests that need the shipped size at 320 lanes (sd320). The tests are listed in the following table.
+sd_tb_test``, part of ``make test``, runs every test on seeds 1 and 2 at 32
+lanes (sd32), at 8 lanes with BLOCK 4 (sd8) and at 40 lanes with BLOCK 8 and
+10 adaptation lanes (sd40, a two-level tree and an adaptation sum with unused
+leaves). ``make test-full`` runs the tests that need the shipped size at 320
+lanes (sd320) on both seeds, outside the per-landing checks. The tests are
+listed in the following table.
 
 ============================  =================================================
 Test                          Stimulus and check
@@ -181,7 +183,9 @@ drawn by ``make mutants_draw_sd`` over the lq_sd units, 16 in control logic.
 ``make mutants`` applies each to a copy of the RTL and runs its test: the
 span tree bench for the tree and product rows, the size check of ``make
 lint`` and the top-level tests for the top's row, and the sd8, sd32 and sd40
-top-level tests for the others. The last run killed 28 rows. M45 and M58
+top-level tests for the others. The top-level tests run one configuration at
+a time in that order, on seed 1, and the first failing configuration kills
+the mutant, so a survivor has passed all three. The last run killed 28 rows. M45 and M58
 survive and are waived as equivalent in ``dv/mutants/waivers.tsv``: a
 cleared warm-up of all ones shifts every state by the same amount, and the
 default of the CONFIG read value is overwritten in every bit.

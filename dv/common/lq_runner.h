@@ -54,6 +54,15 @@ struct Job {
 
 inline bool exited_cleanly(int status) { return WIFEXITED(status) && WEXITSTATUS(status) == 0; }
 
+// The mutant stage reads these endings: a time-out decides nothing
+template <class Test>
+std::string ending(const Suite<Test>& suite, int status) {
+  if (!WIFSIGNALED(status)) return "";
+  int number = WTERMSIG(status);
+  if (suite.name_time_out && number == SIGALRM) return " (time-out)";
+  return " (signal " + std::to_string(number) + ")";
+}
+
 // Runs in the child, so a crash or a hang of one test cannot hide the others
 template <class Test>
 int run_in_child(const Suite<Test>& suite, const Test& test, uint32_t seed) {
@@ -95,16 +104,8 @@ bool report(const Suite<Test>& suite, Job<Test>& job, uint32_t seed) {
     std::fwrite(buffer, 1, got, stdout);
   std::fclose(job.output);
   bool ok = exited_cleanly(job.status);
-  std::string how;
-  if (WIFSIGNALED(job.status)) {
-    int number = WTERMSIG(job.status);
-    if (suite.name_time_out && number == SIGALRM)
-      how = " (time-out)";
-    else
-      how = " (signal " + std::to_string(number) + ")";
-  }
   std::printf("%s %s %s seed %u %.1f s%s\n", ok ? "PASS" : "FAIL", suite.config, job.test->name,
-              seed, job.seconds, how.c_str());
+              seed, job.seconds, ending(suite, job.status).c_str());
   std::fflush(stdout);
   return ok;
 }
@@ -179,7 +180,8 @@ int run(const Suite<Test>& suite, int argc, char** argv) {
         --running;
         if (stop_on_fail && !exited_cleanly(status)) {
           // A fault run only needs one failing test, so the rest are not run
-          std::printf("FAIL %s %s: stopped at the first failure\n", suite.config, job.test->name);
+          std::printf("FAIL %s %s: stopped at the first failure%s\n", suite.config, job.test->name,
+                      ending(suite, status).c_str());
           for (Job<Test>& other : queue)
             if (other.running) kill(other.pid, SIGKILL);
           while (waitpid(-1, nullptr, 0) > 0) {

@@ -82,3 +82,27 @@ mut_sd_size_build: mut_sd_top_build
 mut_sd_size:
 	@$(MAKE) --no-print-directory lint-sd-sizes
 	@$(MAKE) --no-print-directory mut_sd_top
+
+# Stages of mut_sd_top and mut_sd_size, one configuration each, which run.sh
+# runs from the smallest. The harness has no option to stop at the first
+# failure, so every stage runs all of its tests on seed 1.
+MUT_SD_STAGES := mut_sd_sizes mut_sd_top_sd8 mut_sd_top_sd32 mut_sd_top_sd40
+
+.PHONY: $(MUT_SD_STAGES) $(addsuffix _build,$(MUT_SD_STAGES))
+
+mut_sd_sizes_build:
+	@true
+mut_sd_sizes:
+	@$(MAKE) --no-print-directory lint-sd-sizes
+mut_sd_top_sd8_build:
+	@$(MAKE) --no-print-directory sd_tb_build SD_TB_CONFIGS=sd8
+mut_sd_top_sd8:
+	@$(MAKE) --no-print-directory sd_tb_test SD_TB_CONFIGS=sd8 SD_TB_SEEDS=1
+mut_sd_top_sd32_build:
+	@$(MAKE) --no-print-directory sd_tb_build SD_TB_CONFIGS=sd32
+mut_sd_top_sd32:
+	@$(MAKE) --no-print-directory sd_tb_test SD_TB_CONFIGS=sd32 SD_TB_SEEDS=1
+mut_sd_top_sd40_build:
+	@$(MAKE) --no-print-directory sd_tb_build SD_TB_CONFIGS=sd40
+mut_sd_top_sd40:
+	@$(MAKE) --no-print-directory sd_tb_test SD_TB_CONFIGS=sd40 SD_TB_SEEDS=1

@@ -13,6 +13,16 @@ mkdir -p "$work"
 
 [ -f "$table" ] || { echo "FAIL mutants: no table $table"; exit 1; }
 
+# Compiler cache
+# A mutant changes one or two of the verilated C++ files, and the others are
+# taken from the cache. The precompiled headers of the verilated makefile
+# need the pch_defines and time_macros sloppiness to be cached at all.
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros}
+fi
+
 # ----------------------------------------------------------------------------
 # Unmutated top-level build
 # ----------------------------------------------------------------------------
@@ -26,29 +36,25 @@ if grep -q 'rtl/lq_sd' "$table"; then
     SD_TB_CONFIGS="sd8 sd32 sd40" >>"$work/base.log" 2>&1 || true
 fi
 
-seed_build() {
-  local dir=$1 base=$build/tb config
+# Folder under build/, its configurations and the prefix of its harness objects
+seed_folder() {
+  local dir=$1 folder=$2 configs=$3 prefix=$4 base=$build/$2 config
   [ -d "$base/common" ] || return 0
-  mkdir -p "$dir/build/tb"
-  cp -pr "$base/common" "$dir/build/tb/"
-  [ -d "$base/model" ] && cp -pr "$base/model" "$dir/build/tb/"
-  for config in ffe20 dfe20; do
-    [ -f "$base/$config/lq_main.o.ports" ] || continue
-    mkdir -p "$dir/build/tb/$config"
-    cp -p "$base/$config"/lq_*.o "$base/$config"/lq_*.o.ports "$base/$config"/verilated*.o \
-      "$base/$config"/verilated*.d "$base/$config"/libverilated.a "$dir/build/tb/$config/" 2>/dev/null
-  done
-  base=$build/sd/tb
-  [ -d "$base/common" ] || return 0
-  mkdir -p "$dir/build/sd/tb"
-  cp -pr "$base/common" "$dir/build/sd/tb/"
-  for config in sd8 sd32 sd40; do
-    [ -f "$base/$config/lq_sd_main.o.ports" ] || continue
-    mkdir -p "$dir/build/sd/tb/$config"
-    cp -p "$base/$config"/lq_sd_*.o "$base/$config"/lq_sd_*.o.ports "$base/$config"/verilated*.o \
-      "$base/$config"/verilated*.d "$base/$config"/libverilated.a "$dir/build/sd/tb/$config/" 2>/dev/null
+  mkdir -p "$dir/build/$folder"
+  cp -pr "$base/common" "$dir/build/$folder/"
+  [ -d "$base/model" ] && cp -pr "$base/model" "$dir/build/$folder/"
+  for config in $configs; do
+    [ -f "$base/$config/${prefix}_main.o.ports" ] || continue
+    mkdir -p "$dir/build/$folder/$config"
+    cp -p "$base/$config/$prefix"_*.o "$base/$config/$prefix"_*.o.ports "$base/$config"/verilated*.o \
+      "$base/$config"/verilated*.d "$base/$config"/libverilated.a "$dir/build/$folder/$config/" 2>/dev/null
   done
   return 0
+}
+
+seed_build() {
+  seed_folder "$1" tb "ffe20 dfe20" lq
+  seed_folder "$1" sd/tb "sd8 sd32 sd40" lq_sd
 }
 
 # ----------------------------------------------------------------------------
@@ -67,21 +73,33 @@ run_one() {
   fi
   seed_build "$dir"
 
-  # The top-level test runs one variant at a time, so that a mutant killed by
-  # the first never builds the second
+  # The top-level tests run one configuration at a time, smallest first, so
+  # that a mutant killed by one never builds the next
   local stages=$test stage
-  [ "$test" = mut_top ] && stages="mut_top_ffe mut_top_dfe"
+  case $test in
+    mut_top)     stages="mut_top_ffe mut_top_dfe" ;;
+    mut_sd_top)  stages="mut_sd_top_sd8 mut_sd_top_sd32 mut_sd_top_sd40" ;;
+    mut_sd_size) stages="mut_sd_sizes mut_sd_top_sd8 mut_sd_top_sd32 mut_sd_top_sd40" ;;
+  esac
   : >"$log"
   for stage in $stages; do
     if ! make -C "$dir" BUILD=build "${stage}_build" >>"$log" 2>&1; then
       echo "FAIL mutant $id: does not build (see $log)"
       return
     fi
-    if ! make -C "$dir" BUILD=build "$stage" >>"$log" 2>&1; then
-      echo "PASS mutant $id killed by $test"
+    if ! make -C "$dir" BUILD=build "$stage" >"$dir/stage.log" 2>&1; then
+      cat "$dir/stage.log" >>"$log"
+      # Only a failed check kills; a test stopped by its wall-clock limit decides nothing
+      if grep -E '^FAIL ' "$dir/stage.log" | grep -qvE ' \((time-out|signal 14)\)$' ||
+        ! grep -qE '^FAIL .* \((time-out|signal 14)\)$' "$dir/stage.log"; then
+        echo "PASS mutant $id killed by $test"
+      else
+        echo "FAIL mutant $id: a test of $test ran out of time, no verdict (see $log)"
+      fi
       rm -rf "$dir"
       return
     fi
+    cat "$dir/stage.log" >>"$log"
   done
 
   if grep -q "^$id	" "$waivers" 2>/dev/null; then
@@ -91,7 +109,7 @@ run_one() {
   fi
   rm -rf "$dir"
 }
-export -f run_one seed_build
+export -f run_one seed_build seed_folder
 export root build work waivers
 
 # ----------------------------------------------------------------------------

@@ -17,6 +17,12 @@ PERF_HDR      := $(wildcard $(PERF_SRC)/*.h dv/channel/*.h dv/model/*.h) dv/tb/l
 PERF_INC      := $(foreach dir,$(PERF_SRC) dv/channel dv/model dv/tb sw,-I$(abspath $(dir)))
 PERF_UNITS    := lq_ffe lq_adapt
 
+ifndef rtl_read
+$(error perf.mk reads the file lists through rtl_read of dv/tb/tb.mk, which must be included first)
+endif
+PERF_RTL_ffe  := $(call rtl_read,rtl/lq_eq_ffe.f)
+PERF_RTL_dfe  := $(call rtl_read,rtl/lq_eq_dfe.f)
+
 .PHONY: converge converge20 swing swing20 curve curve20 toggles toggles20 perf_build perf_build20
 
 # ----------------------------------------------------------------------------
@@ -25,7 +31,7 @@ PERF_UNITS    := lq_ffe lq_adapt
 # The flip-flops of the counted units are listed by synthesis and made
 # readable in the model, so every build can count toggles.
 define PERF_BUILD_RULE
-$(PERF_DIR)/$(1)$(2)/flops.txt: $(PERF_SRC)/list_flops.py $(wildcard rtl/*.v rtl/include/*.vh) rtl/lq_eq_$(1).f
+$(PERF_DIR)/$(1)$(2)/flops.txt: $(PERF_SRC)/list_flops.py $(PERF_RTL_$(1))
 	@mkdir -p $(PERF_DIR)/$(1)$(2)
 	python3 $(PERF_SRC)/list_flops.py rtl/lq_eq_$(1).f lq_eq_$(1) $(2) $$@.tmp $(PERF_DIR)/$(1)$(2)/flops.vlt \
 	  $(PERF_UNITS) && mv $$@.tmp $$@

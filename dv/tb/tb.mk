@@ -6,7 +6,7 @@ BUILD       ?= build
 VERILATOR   ?= verilator
 TB_DIR      := $(BUILD)/tb
 TB_SRC      := dv/tb
-TB_CONFIGS  ?= ffe20 dfe20 ffe160 dfe160
+TB_CONFIGS  ?= ffe20 dfe20
 TB_SEEDS    ?= 1 2
 TB_JOBS     ?= 3
 TB_OPT      ?= -O1
@@ -15,6 +15,9 @@ TB_RUN_JOBS ?= 8
 TB_RUN_ARGS ?=
 TB_CXX      ?= g++
 TB_ROOT     := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
+
+# Shipped sizes, run by make test-full
+TB_FULL_CONFIGS ?= ffe160 dfe160
 
 TB_VFLAGS   := --cc --prefix Vtop --assert --x-initial unique --x-assign unique \
                -Wno-fatal -Wno-lint -Wno-style -Irtl/include
@@ -28,8 +31,16 @@ TB_TESTS    := lq_main lq_bench lq_checker lq_tests_datapath lq_tests_control lq
 TB_MODEL    := $(basename $(notdir $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))))
 TB_CHANNEL  := lq_channel
 TB_COMMON   := $(addprefix $(TB_DIR)/common/,$(addsuffix .o,$(TB_MODEL) $(TB_CHANNEL)))
-TB_HEADERS  := $(wildcard $(TB_SRC)/*.h dv/model/*.h) dv/channel/lq_channel.h
-TB_RTL      := $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv) rtl/lq_sva.f
+TB_HEADERS  := $(wildcard $(TB_SRC)/*.h dv/model/*.h dv/common/*.h) dv/channel/lq_channel.h
+
+# Files read through file lists: the lists, their sources and the headers
+# those include. Lorca-SD and the perf benches use it as well.
+rtl_sources = $(filter %.v %.sv,$(shell cat $(1) 2>/dev/null))
+rtl_read    = $(wildcard $(1)) $(call rtl_sources,$(1)) $(addprefix rtl/include/,$(sort \
+              $(shell sed -n 's/^[[:space:]]*`include "\([^"]*\)".*/\1/p' $(call rtl_sources,$(1)) 2>/dev/null)))
+
+TB_RTL_lq_eq_ffe := $(call rtl_read,rtl/lq_eq_ffe.f rtl/lq_sva.f)
+TB_RTL_lq_eq_dfe := $(call rtl_read,rtl/lq_eq_dfe.f rtl/lq_sva.f)
 
 .PHONY: tb_build tb_test tb_model_test
 
@@ -52,7 +63,7 @@ $(TB_DIR)/common/%.o: dv/channel/%.cpp dv/channel/lq_channel.h
 # changed and Vtop.h is the same, the object is touched instead of compiled.
 # An RTL change that keeps the ports therefore does not recompile the harness.
 define TB_CONFIG_RULE
-$(TB_DIR)/$(1)/Vtop.mk: $(TB_RTL) rtl/$(2).f
+$(TB_DIR)/$(1)/Vtop.mk: $(TB_RTL_$(2))
 	@mkdir -p $(TB_DIR)/$(1)
 	$(VERILATOR) $(TB_VFLAGS) $(5) -f rtl/$(2).f -f rtl/lq_sva.f --top-module $(2) -GLANES=$(3) \
 	  -Mdir $(TB_DIR)/$(1) > $(TB_DIR)/$(1)/verilate.log 2>&1 || (tail -n 20 $(TB_DIR)/$(1)/verilate.log; exit 1)

@@ -6,10 +6,9 @@ BUILD          ?= build
 VERILATOR      ?= verilator
 SD_TB_DIR      := $(BUILD)/sd/tb
 SD_TB_SRC      := dv/sd/tb
-SD_TB_CONFIGS  ?= sd32 sd8 sd40 sd320
+SD_TB_CONFIGS  ?= sd32 sd8 sd40
 SD_TB_SEEDS    ?= 1 2
 SD_TB_JOBS     ?= 3
-SD_TB_OPT      ?= -O1
 SD_TB_TIMEOUT  ?= 900
 SD_TB_RUN_JOBS ?= 3
 SD_TB_RUN_ARGS ?=
@@ -19,6 +18,13 @@ SD_TB_ROOT     := $(if $(TB_ROOT),$(TB_ROOT),\
                   $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null))
 endif
 
+# Shipped size, run by make test-full
+SD_TB_FULL_CONFIGS ?= sd320
+
+# The harness and model are compiled at -O0. At -O1 one combinational
+# function of the sd40 model takes about 16 minutes to compile, while at -O0
+# a seed of sd40 runs in about 80 s.
+SD_TB_OPT      ?= -O0
 SD_TB_VFLAGS   := --cc --prefix Vtop --assert --x-initial unique --x-assign unique \
                   -Wno-fatal -Wno-lint -Wno-style -Irtl/include
 SD_TB_MKFLAGS  := OPT_FAST=$(SD_TB_OPT) OPT_SLOW=$(SD_TB_OPT) OPT_GLOBAL=$(SD_TB_OPT) \
@@ -30,10 +36,12 @@ SD_TB_OBJS     := $(basename $(notdir $(wildcard $(SD_TB_SRC)/*.cpp)))
 SD_TB_MODEL    := $(basename $(notdir $(filter-out %_test.cpp %_main.cpp %_check.cpp, \
                   $(wildcard dv/sd/model/*.cpp))))
 SD_TB_COMMON   := $(addprefix $(SD_TB_DIR)/common/,$(addsuffix .o,$(SD_TB_MODEL)))
-SD_TB_HEADERS  := $(wildcard $(SD_TB_SRC)/*.h dv/sd/model/*.h)
-SD_TB_LISTS    := $(wildcard rtl/lq_sd.f rtl/lq_sd_sva.f)
-SD_TB_RTL      := $(SD_TB_LISTS) $(wildcard rtl/include/*.vh) \
-                  $(filter %.v %.sv,$(shell cat $(SD_TB_LISTS) 2>/dev/null))
+SD_TB_HEADERS  := $(wildcard $(SD_TB_SRC)/*.h dv/sd/model/*.h dv/common/*.h)
+
+ifndef rtl_read
+$(error sd_tb.mk reads the file lists through rtl_read of dv/tb/tb.mk, which must be included first)
+endif
+SD_TB_RTL      := $(call rtl_read,rtl/lq_sd.f rtl/lq_sd_sva.f)
 
 .PHONY: sd_tb_build sd_tb_test
 

@@ -5,7 +5,7 @@
 VERILATOR        ?= verilator
 BUILD            ?= build
 ADAPT_UNIT_DIR   ?= $(BUILD)/adapt_unit
-ADAPT_UNIT_CFGS  ?= ffe20 dfe20 ffe160 dfe160
+ADAPT_UNIT_CFGS  ?= ffe20 dfe20
 ADAPT_UNIT_SEED  ?= 1
 ADAPT_UNIT_JOBS  ?= 3
 

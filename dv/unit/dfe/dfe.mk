@@ -5,7 +5,7 @@
 VERILATOR      ?= verilator
 BUILD          ?= build
 DFE_UNIT_DIR   ?= $(BUILD)/dfe_unit
-DFE_UNIT_LANES ?= 160 20 8
+DFE_UNIT_LANES ?= 20 8
 DFE_UNIT_SEED  ?= 1
 DFE_UNIT_JOBS  ?= 3
 

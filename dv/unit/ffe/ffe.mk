@@ -3,7 +3,7 @@
 # ============================================================================
 
 FFE_UNIT_DIR   := $(BUILD)/ffe_unit
-FFE_UNIT_LANES ?= 160 20
+FFE_UNIT_LANES ?= 20
 FFE_UNIT_SRCS  := rtl/lq_ffe.v \
                   rtl/lq_ffe_group.v \
                   rtl/lq_ffe_booth_enc.v \
