@@ -219,7 +219,7 @@ generated noise level, with P chosen by the same short runs. Its set is
 quantized to the block's formats:
 
 * c(i) = round(128 * c) saturated to 9 bits, so the main tap is 128.
-* h1 = round(8 * h1) saturated to 9 bits (z LSBs per unit symbol).
+* h1 = round(32 * h1) saturated to 11 bits (1/4 z LSB per unit symbol).
 * T(j) = round(8 * T) saturated to 10 bits (z LSBs).
 
 The set is written to the shadow registers and committed. If P differs from

@@ -95,9 +95,11 @@ Offset trim           7-bit signed per sub-ADC, in ADC LSBs
 Trimmed sample x      sat7(raw - trim), -64 to +63
 FFE coefficient c     9-bit signed, 7 fractional bits, unity 128
 FFE output z          10-bit signed, 1/8 ADC LSB, -512 to +511
-DFE tap h1            9-bit signed, z LSBs per unit symbol
+DFE tap h1            11-bit signed, 2 fractional bits (``LQ_H1_FRAC``), z LSBs
+                      per unit symbol
 Thresholds T0 to T2   10-bit signed, z LSBs
-Adjusted thresholds   12-bit signed, exact
+Adjusted thresholds   12-bit signed, z LSBs, T_j + ceil(h1 x A)
+Corrected sample      12-bit signed, z LSBs, floor(z - h1 x A)
 Decision              2-bit level index, 0 is the lowest level
 Output symbol         Gray code, levels 0 to 3 map to 00, 01, 11, 10
 Set tag               2-bit, commit count modulo 4
@@ -236,9 +238,13 @@ thresholds of the word's own coefficient set.
 
 The DFE of ``lq_eq_dfe`` uses the look-ahead form with multiplexer selection
 of the same reference. For lane n the decision depends on the previous
-decision s through the adjusted thresholds adj[s][j] = T_j + h1 * A[s], with
-A = {-3, -1, +1, +3}. The 12 adjusted thresholds are computed once per
-coefficient set, not per lane.
+decision s through the thresholds T_j + h1 * A[s], with A = {-3, -1, +1, +3}.
+h1 has two fractional bits, because at 10 dB below the nominal swing it is
+only about 8 z LSB on the 2 km channel, and a whole LSB would be 12 % of it.
+z is an integer, so z >= T_j + h1 * A[s] holds exactly when z >= adj[s][j]
+with adj[s][j] = T_j + ceil(h1 * A[s]). The 12 adjusted thresholds are
+rounded up in this way once per coefficient set, not per lane, and the lane
+comparators stay 12 bits wide.
 
 At D1 each lane compares z with the 12 adjusted thresholds and registers a
 map f_n of four 2-bit entries, where f_n(s) is the number of j with
@@ -250,9 +256,12 @@ decision of the previous valid word, and the carry is updated. The carry loop
 is one 4:1 multiplexer of 2 bits, so it closes in one cycle at any lane count.
 The carry is 0 after a datapath reset.
 
-The DFE also forms the corrected sample y_hat = z - h1 * A[previous decision]
-for ten rotating lanes and one monitor lane, for adaptation and the monitor.
-Only those lanes' z values travel from D1 to D4.
+The DFE also forms the corrected sample y_hat = floor(z - h1 * A[previous
+decision]) = z - ceil(h1 * A[previous decision]) for ten rotating lanes and
+one monitor lane, for adaptation and the monitor. The levels are integers, so
+the sign of y_hat - L is that of the unrounded error. The four offsets
+ceil(h1 * A[s]) are registered at D4 from the word's h1, and only the picked
+lanes' z values travel from D1 to D4.
 
 4.5 Output
 ----------
@@ -330,6 +339,10 @@ The following rules decide how adaptation meets the coefficient sets.
   adapt for ``GATE_LENGTH`` updates, and the next commit evaluates them
   again. A tap whose best value has grown with a drifting channel is
   therefore restored without loss of signal or software action.
+- In ``lq_eq_dfe`` adaptation commits never gate tap P + 1. That tap and h1
+  share the first post-cursor, and with the tap gated at 0 the small h1 of a
+  low swing is left to cancel it alone. Software commits gate the tap as
+  any other.
 
 6. Power
 ========

@@ -88,9 +88,10 @@ section 2.
   c_i = 0 for a gated tap, and z_n = sat10((S_n + 8) >>> 4).
 - The slicer of ``lq_eq_ffe`` gives level_n as the number of j in 0 to 2
   with z_n >= T_j.
-- The DFE of ``lq_eq_dfe`` uses adj[s][j] = T_j + h1 * A[s] with
-  A = {-3, -1, +1, +3}, computed exactly in 12 bits, and gives level_n as the
-  number of j with z_n >= adj[level_(n-1)][j]. level_(-1) is the carry, which
+- The DFE of ``lq_eq_dfe`` uses adj[s][j] = T_j + ceil(h1 * A[s]) with
+  A = {-3, -1, +1, +3}, where h1 is ``ACTIVE_H1`` / 4, computed exactly in
+  12 bits, and gives level_n as the number of j with
+  z_n >= adj[level_(n-1)][j]. level_(-1) is the carry, which
   is the last lane's level of the previous valid word and 0 after a datapath
   reset.
 - Levels 0, 1, 2 and 3 are sent as 00, 01, 11 and 10.
@@ -215,87 +216,93 @@ reads 0). The values of the datapath-owned registers are those after the cold
 start with the register reset values. Every address not listed answers with
 ``pslverr``.
 
-============  ================  ======  =============================  ==============
-Address       Name              Access  Fields                         Reset
-============  ================  ======  =============================  ==============
-``0x000``     ``ID``            RO      [31:0] identification          ``0x4C514551``
-``0x004``     ``CONFIG``        RO      see 5.2                        see 5.2
-``0x008``     ``CTRL``          RW      [0] DP_RESET                   0
-``0x00C``     ``CMD``           WO      see 5.2                        0
-``0x010``     ``IRQ_STATUS``    W1C     see 5.2                        0
-``0x014``     ``IRQ_ENABLE``    RW      [6:0] as IRQ_STATUS            0
-``0x018``     ``STATUS``        RO      see 5.2                        ``0x1``
-``0x040``     ``TRIM0``         RW      sub-ADC 0 to 3                 0
-``0x044``     ``TRIM1``         RW      sub-ADC 4 to 7                 0
-``0x048``     ``TRIM2``         RW      sub-ADC 8 to 11                0
-``0x04C``     ``TRIM3``         RW      sub-ADC 12 to 15               0
-``0x050``     ``SAT_COUNT``     RO      [31:0] full-scale samples      0
-``0x054``     ``LOS_LEVEL``     RW      [5:0] magnitude                8
-``0x058``     ``LOS_WINDOW``    RW      [15:0] words, 1 to 65535       64
-``0x05C``     ``LOS_ON``        RW      [23:0] samples                 LANES x 4
-``0x060``     ``LOS_OFF``       RW      [23:0] samples                 LANES x 16
-``0x064``     ``CAL_WORDS``     RW      [23:0] words                   2048
-``0x068``     ``CAL_SHIFT``     RW      [3:0] 0 to 14                  14
-``0x06C``     ``CAL_AMPL``      RO      see 5.2                        0
-``0x100+4i``  ``SHADOW_Ci``     RW      [8:0] signed c_i, i = 0 to 14  128 (i = P), 0
-``0x140``     ``SHADOW_H1``     RW      [8:0] signed h1 (DFE only)     0
-``0x144``     ``SHADOW_T0``     RW      [9:0] signed T0                -200
-``0x148``     ``SHADOW_T1``     RW      [9:0] signed T1                0
-``0x14C``     ``SHADOW_T2``     RW      [9:0] signed T2                200
-``0x150``     ``MAIN_POS``      RW      [2:0] P, 1 to 4                2
-``0x154``     ``GATE_THRESH``   RW      [7:0] magnitude                2
-``0x158``     ``GATE_CTRL``     RW      [0] EN                         1
-``0x15C``     ``THRESH_INIT0``  RW      [9:0] signed                   -200
-``0x160``     ``THRESH_INIT1``  RW      [9:0] signed                   0
-``0x164``     ``THRESH_INIT2``  RW      [9:0] signed                   200
-``0x180+4i``  ``ACTIVE_Ci``     RO      [8:0] signed c_i, i = 0 to 14  128 (i = P), 0
-``0x1C0``     ``ACTIVE_H1``     RO      [8:0] signed h1 (DFE only)     0
-``0x1C4``     ``ACTIVE_T0``     RO      [9:0] signed T0                -200
-``0x1C8``     ``ACTIVE_T1``     RO      [9:0] signed T1                0
-``0x1CC``     ``ACTIVE_T2``     RO      [9:0] signed T2                200
-``0x1D0``     ``ACTIVE_GATED``  RO      [14:0] flag of tap i at bit i  0
-``0x1D4``     ``SHADOW_GATED``  RO      [14:0] flag of tap i at bit i  0
-``0x1D8``     ``COMMIT_COUNT``  RO      [31:0] applied commits         0
-``0x200``     ``ADAPT_CTRL``    RW      see 5.2                        ``0xF0``
-``0x204``     ``STEP_ACQ``      RW      see 5.2                        ``0x8872``
-``0x208``     ``STEP_TRK``      RW      see 5.2                        ``0x6651``
-``0x20C``     ``COMMIT_INTVL``  RW      [15:0] updates per commit      4
-``0x210+4s``  ``LEVEL_INITs``   RW      [9:0] signed L_s, s = 0 to 3   -300, -100,
-                                                                       100, 300
-``0x220+4s``  ``LEVELs``        RO      [9:0] signed L_s, s = 0 to 3   LEVEL_INITs
-``0x230``     ``GATE_PERIOD``   RW      [15:0] commits                 256
-``0x234``     ``GATE_LENGTH``   RW      [15:0] updates                 256
-``0x238``     ``UPDATE_COUNT``  RO      [31:0] applied updates         0
-``0x23C``     ``ADAPT_STATUS``  RO      see 5.2                        0
-``0x280``     ``TIMING_CTRL``   RW      see 5.2                        0
-``0x284``     ``TIMING_GAIN``   RW      see 5.2                        ``0xE3C2``
-``0x288``     ``PHASE_STEP``    RW      [3:0] code steps per update    1
-``0x28C``     ``PHASE_CODE``    RW      [6:0] phase code               64
-``0x290``     ``TIMING_STATUS`` W1C     see 5.2                        0
-``0x294``     ``TIMING_INTEG``  RO      [31:0] signed integral I       0
-``0x298``     ``TIMING_BIAS``   RW      [11:0] signed detector bias B  see 8.1
-``0x300``     ``MON_CTRL``      RW      [0] EN                         0
-``0x304``     ``MON_WINDOW``    RW      [19:0] words, 1 to 2^20 - 1    4096
-``0x308+8s``  ``ERRPOWs_LO``    RO      [31:0] error power, level s    0
-``0x30C+8s``  ``ERRPOWs_HI``    RO      [15:0] error power, level s    0
-``0x328+4s``  ``ERRCNTs``       RO      [19:0] samples, level s        0
-``0x338``     ``MON_COUNT``     RO      [31:0] completed windows       0
-``0x340``     ``PRBS_CTRL``     RW      [0] EN                         0
-``0x344``     ``PRBS_STATUS``   RO      [0] LOCK                       0
-``0x348``     ``PRBS_ERR_LO``   RO      [31:0] error count             0
-``0x34C``     ``PRBS_ERR_HI``   RO      [31:0] error count snapshot    0
-``0x380``     ``SEQ_CTRL``      RW      see 5.2                        0
-``0x384``     ``SEQ_STATE``     RO      see 5.2                        0
-``0x388``     ``SEQ_LEN_OFFSET``  RW    [23:0] words                   256
-``0x38C``     ``SEQ_LEN_TIMING``  RW    [23:0] words                   256
-``0x390``     ``SEQ_LEN_FFE``   RW      [23:0] words                   8192
-``0x394``     ``SEQ_LEN_DFE``   RW      [23:0] words (DFE only)        2048
-``0x400+4b``  ``HISTb``         RO      [15:0] bin b, b = 0 to 63      0
-============  ================  ======  =============================  ==============
+============  ==================  ======  =============================  ==============
+Address       Name                Access  Fields                         Reset
+============  ==================  ======  =============================  ==============
+``0x000``     ``ID``              RO      [31:0] identification          ``0x4C514551``
+``0x004``     ``CONFIG``          RO      see 5.2                        see 5.2
+``0x008``     ``CTRL``            RW      [0] DP_RESET                   0
+``0x00C``     ``CMD``             WO      see 5.2                        0
+``0x010``     ``IRQ_STATUS``      W1C     see 5.2                        0
+``0x014``     ``IRQ_ENABLE``      RW      [6:0] as IRQ_STATUS            0
+``0x018``     ``STATUS``          RO      see 5.2                        ``0x1``
+``0x040``     ``TRIM0``           RW      sub-ADC 0 to 3                 0
+``0x044``     ``TRIM1``           RW      sub-ADC 4 to 7                 0
+``0x048``     ``TRIM2``           RW      sub-ADC 8 to 11                0
+``0x04C``     ``TRIM3``           RW      sub-ADC 12 to 15               0
+``0x050``     ``SAT_COUNT``       RO      [31:0] full-scale samples      0
+``0x054``     ``LOS_LEVEL``       RW      [5:0] magnitude                8
+``0x058``     ``LOS_WINDOW``      RW      [15:0] words, 1 to 65535       64
+``0x05C``     ``LOS_ON``          RW      [23:0] samples                 LANES x 4
+``0x060``     ``LOS_OFF``         RW      [23:0] samples                 LANES x 16
+``0x064``     ``CAL_WORDS``       RW      [23:0] words                   2048
+``0x068``     ``CAL_SHIFT``       RW      [3:0] 0 to 14                  14
+``0x06C``     ``CAL_AMPL``        RO      see 5.2                        0
+``0x100+4i``  ``SHADOW_Ci``       RW      [8:0] signed c_i, i = 0 to 14  128 (i = P), 0
+``0x140``     ``SHADOW_H1``       RW      [10:0] signed 4 x h1 (DFE)     0
+``0x144``     ``SHADOW_T0``       RW      [9:0] signed T0                -200
+``0x148``     ``SHADOW_T1``       RW      [9:0] signed T1                0
+``0x14C``     ``SHADOW_T2``       RW      [9:0] signed T2                200
+``0x150``     ``MAIN_POS``        RW      [2:0] P, 1 to 4                2
+``0x154``     ``GATE_THRESH``     RW      [7:0] magnitude                2
+``0x158``     ``GATE_CTRL``       RW      [0] EN                         1
+``0x15C``     ``THRESH_INIT0``    RW      [9:0] signed                   -200
+``0x160``     ``THRESH_INIT1``    RW      [9:0] signed                   0
+``0x164``     ``THRESH_INIT2``    RW      [9:0] signed                   200
+``0x180+4i``  ``ACTIVE_Ci``       RO      [8:0] signed c_i, i = 0 to 14  128 (i = P), 0
+``0x1C0``     ``ACTIVE_H1``       RO      [10:0] signed 4 x h1 (DFE)     0
+``0x1C4``     ``ACTIVE_T0``       RO      [9:0] signed T0                -200
+``0x1C8``     ``ACTIVE_T1``       RO      [9:0] signed T1                0
+``0x1CC``     ``ACTIVE_T2``       RO      [9:0] signed T2                200
+``0x1D0``     ``ACTIVE_GATED``    RO      [14:0] flag of tap i at bit i  0
+``0x1D4``     ``SHADOW_GATED``    RO      [14:0] flag of tap i at bit i  0
+``0x1D8``     ``COMMIT_COUNT``    RO      [31:0] applied commits         0
+``0x200``     ``ADAPT_CTRL``      RW      see 5.2                        ``0xF0``
+``0x204``     ``STEP_ACQ``        RW      see 5.2                        ``0x8872``
+``0x208``     ``STEP_TRK``        RW      see 5.2                        ``0x6651``
+``0x20C``     ``COMMIT_INTVL``    RW      [15:0] updates per commit      4
+``0x210+4s``  ``LEVEL_INITs``     RW      [9:0] signed L_s, s = 0 to 3   -300, -100,
+                                                                         100, 300
+``0x220+4s``  ``LEVELs``          RO      [9:0] signed L_s, s = 0 to 3   LEVEL_INITs
+``0x230``     ``GATE_PERIOD``     RW      [15:0] commits                 256
+``0x234``     ``GATE_LENGTH``     RW      [15:0] updates                 256
+``0x238``     ``UPDATE_COUNT``    RO      [31:0] applied updates         0
+``0x23C``     ``ADAPT_STATUS``    RO      see 5.2                        0
+``0x280``     ``TIMING_CTRL``     RW      see 5.2                        0
+``0x284``     ``TIMING_GAIN``     RW      see 5.2                        ``0xE3C2``
+``0x288``     ``PHASE_STEP``      RW      [3:0] code steps per update    1
+``0x28C``     ``PHASE_CODE``      RW      [6:0] phase code               64
+``0x290``     ``TIMING_STATUS``   W1C     see 5.2                        0
+``0x294``     ``TIMING_INTEG``    RO      [31:0] signed integral I       0
+``0x298``     ``TIMING_BIAS``     RW      [11:0] signed detector bias B  see 8.1
+``0x300``     ``MON_CTRL``        RW      [0] EN                         0
+``0x304``     ``MON_WINDOW``      RW      [19:0] words, 1 to 2^20 - 1    4096
+``0x308+8s``  ``ERRPOWs_LO``      RO      [31:0] error power, level s    0
+``0x30C+8s``  ``ERRPOWs_HI``      RO      [15:0] error power, level s    0
+``0x328+4s``  ``ERRCNTs``         RO      [19:0] samples, level s        0
+``0x338``     ``MON_COUNT``       RO      [31:0] completed windows       0
+``0x340``     ``PRBS_CTRL``       RW      [0] EN                         0
+``0x344``     ``PRBS_STATUS``     RO      [0] LOCK                       0
+``0x348``     ``PRBS_ERR_LO``     RO      [31:0] error count             0
+``0x34C``     ``PRBS_ERR_HI``     RO      [31:0] error count snapshot    0
+``0x380``     ``SEQ_CTRL``        RW      see 5.2                        0
+``0x384``     ``SEQ_STATE``       RO      see 5.2                        0
+``0x388``     ``SEQ_LEN_OFFSET``  RW      [23:0] words                   256
+``0x38C``     ``SEQ_LEN_TIMING``  RW      [23:0] words                   256
+``0x390``     ``SEQ_LEN_FFE``     RW      [23:0] words                   8192
+``0x394``     ``SEQ_LEN_DFE``     RW      [23:0] words (DFE only)        2048
+``0x400+4b``  ``HISTb``           RO      [15:0] bin b, b = 0 to 63      0
+============  ==================  ======  =============================  ==============
 
 The reset values of the sets follow ``MAIN_POS`` and ``THRESH_INIT0`` to
-``THRESH_INIT2`` at the cold start. In ``TRIMj``, byte k holds the trim of sub-ADC 4j + k in bits [6:0] (bits [8k+6:8k] of the
-register), and bit 7 of every byte reads 0. The trims are not sign-extended.
+``THRESH_INIT2`` at the cold start. ``SHADOW_H1`` and ``ACTIVE_H1`` hold four
+times h1 (1/4 z LSB) and read sign-extended. In release 1.0 the field held
+h1 in whole z LSB in bits [8:0]. It has grown to 11 bits at the same
+addresses, and ``CONFIG.VERSION_MINOR`` reads 1 for this format, so software
+that wrote h1 in whole LSB must now write four times the value. In
+``TRIMj``, byte k holds the trim of sub-ADC 4j + k in bits [6:0] (bits
+[8k+6:8k] of the register), and bit 7 of every byte reads 0. The trims are
+not sign-extended.
 ``CMD`` and the datapath-owned writes are refused during the datapath reset
 (section 3.2).
 
@@ -303,70 +310,70 @@ register), and bit 7 of every byte reads 0. The trims are not sign-extended.
 ----------
 
 The fields of ``CONFIG``, ``CMD``, ``IRQ_STATUS`` and ``STATUS`` are given in
-the following table. ``CONFIG`` reads ``0x0100A000`` in ``lq_eq_ffe`` and
-``0x0100A001`` in ``lq_eq_dfe`` at 160 lanes.
+the following table. ``CONFIG`` reads ``0x0101A000`` in ``lq_eq_ffe`` and
+``0x0101A001`` in ``lq_eq_dfe`` at 160 lanes.
 
-===============  =======  ===============  ========================================
-Register         Bits     Field            Meaning
-===============  =======  ===============  ========================================
-``CONFIG``       0        DFE              1 in ``lq_eq_dfe``
-``CONFIG``       15:8     LANES            lane count
-``CONFIG``       23:16    VERSION_MINOR    0
-``CONFIG``       31:24    VERSION_MAJOR    1
-``CMD``          0        COMMIT           request a software commit
-``CMD``          1        SAT_CLEAR        clear ``SAT_COUNT``
-``CMD``          2        CAL_START        start offset calibration
-``CMD``          3        GATE_CLEAR       clear the shadow gate flags
-``CMD``          4        PRBS_CLEAR       clear the PRBS error count
-``CMD``          5        SEQ_START        start bring-up at OFFSET
-``IRQ_STATUS``   0        LOS_SET          ``los`` rose at a window end
-``IRQ_STATUS``   1        LOS_CLEAR        ``los`` fell at a window end
-``IRQ_STATUS``   2        SAT              a valid word had a full-scale sample
-``IRQ_STATUS``   3        CAL_DONE         calibration finished
-``IRQ_STATUS``   4        PHASE_RAIL       phase code held at a rail
-``IRQ_STATUS``   5        SEQ_DONE         sequencer entered TRACK
-``IRQ_STATUS``   6        PRBS_ERR         PRBS errors were counted
-``STATUS``       0        LOS              state of ``los``
-``STATUS``       1        CAL_BUSY         calibration runs
-``STATUS``       2        DP_RESET         datapath reset active
-``STATUS``       3        PENDING          a commit is pending
-``STATUS``       5:4      TAG              tag of the active set
-``STATUS``       6        ADAPT_RUN        adaptation runs (section 7.1)
-``STATUS``       7        TIMING_RUN       timing recovery runs (section 8.1)
-``ADAPT_CTRL``   0        RUN              run adaptation
-``ADAPT_CTRL``   1        TRACK            tracking cadence (0: acquisition)
-``ADAPT_CTRL``   2        FREEZE           hold adaptation
-``ADAPT_CTRL``   4        FFE              adapt the FFE taps
-``ADAPT_CTRL``   5        H1               adapt h1 (no effect in ``lq_eq_ffe``)
-``ADAPT_CTRL``   6        LEVEL            adapt levels and thresholds
-``ADAPT_CTRL``   7        SEED             seed levels and thresholds from
-                                           ``CAL_AMPL`` (section 7.7)
-``STEP_ACQ``     3:0      FFE              step s_c, acquisition
-``STEP_ACQ``     7:4      H1               step s_h, acquisition
-``STEP_ACQ``     11:8     LEVEL            step s_l, acquisition
-``STEP_ACQ``     15:12    THRESH           step s_t, acquisition
-``STEP_TRK``     15:0     as STEP_ACQ      steps in tracking
-``ADAPT_STATUS`` 0        ACQ_DONE         acquisition commit made (section 7.5)
-``ADAPT_STATUS`` 1        RELEASE          gated taps released (section 7.5)
-``TIMING_CTRL``  0        RUN              run timing recovery
-``TIMING_CTRL``  1        HOLD             hold the loop
-``TIMING_GAIN``  3:0      KP_ACQ           proportional shift, acquisition
-``TIMING_GAIN``  7:4      KI_ACQ           integral shift, acquisition
-``TIMING_GAIN``  11:8     KP_TRK           proportional shift, tracking
-``TIMING_GAIN``  15:12    KI_TRK           integral shift, tracking
-``TIMING_STATUS`` 0       RAIL_LOW         code held at 0 (sticky)
-``TIMING_STATUS`` 1       RAIL_HIGH        code held at 127 (sticky)
-``CAL_AMPL``     8:0      AMPL             mean magnitude of the trimmed
-                                           samples x 4 (section 6.5)
-``CAL_AMPL``     16       VALID            ``AMPL`` holds an estimate
-``SEQ_CTRL``     0        EN               sequencer drives the modes
-``SEQ_CTRL``     1        AUTO             start after every datapath reset
-``SEQ_STATE``    2:0      STEP             0 IDLE, 1 OFFSET, 2 TIMING, 3 FFE,
-                                           4 DFE, 5 TRACK
-``SEQ_STATE``    11:8     DONE             completed steps, bit 8 OFFSET to
-                                           bit 11 DFE
-``SEQ_STATE``    16       FROZEN           held by loss of signal
-===============  =======  ===============  ========================================
+=================  =======  ===============  ========================================
+Register           Bits     Field            Meaning
+=================  =======  ===============  ========================================
+``CONFIG``         0        DFE              1 in ``lq_eq_dfe``
+``CONFIG``         15:8     LANES            lane count
+``CONFIG``         23:16    VERSION_MINOR    1
+``CONFIG``         31:24    VERSION_MAJOR    1
+``CMD``            0        COMMIT           request a software commit
+``CMD``            1        SAT_CLEAR        clear ``SAT_COUNT``
+``CMD``            2        CAL_START        start offset calibration
+``CMD``            3        GATE_CLEAR       clear the shadow gate flags
+``CMD``            4        PRBS_CLEAR       clear the PRBS error count
+``CMD``            5        SEQ_START        start bring-up at OFFSET
+``IRQ_STATUS``     0        LOS_SET          ``los`` rose at a window end
+``IRQ_STATUS``     1        LOS_CLEAR        ``los`` fell at a window end
+``IRQ_STATUS``     2        SAT              a valid word had a full-scale sample
+``IRQ_STATUS``     3        CAL_DONE         calibration finished
+``IRQ_STATUS``     4        PHASE_RAIL       phase code held at a rail
+``IRQ_STATUS``     5        SEQ_DONE         sequencer entered TRACK
+``IRQ_STATUS``     6        PRBS_ERR         PRBS errors were counted
+``STATUS``         0        LOS              state of ``los``
+``STATUS``         1        CAL_BUSY         calibration runs
+``STATUS``         2        DP_RESET         datapath reset active
+``STATUS``         3        PENDING          a commit is pending
+``STATUS``         5:4      TAG              tag of the active set
+``STATUS``         6        ADAPT_RUN        adaptation runs (section 7.1)
+``STATUS``         7        TIMING_RUN       timing recovery runs (section 8.1)
+``ADAPT_CTRL``     0        RUN              run adaptation
+``ADAPT_CTRL``     1        TRACK            tracking cadence (0: acquisition)
+``ADAPT_CTRL``     2        FREEZE           hold adaptation
+``ADAPT_CTRL``     4        FFE              adapt the FFE taps
+``ADAPT_CTRL``     5        H1               adapt h1 (no effect in ``lq_eq_ffe``)
+``ADAPT_CTRL``     6        LEVEL            adapt levels and thresholds
+``ADAPT_CTRL``     7        SEED             seed levels and thresholds from
+                                             ``CAL_AMPL`` (section 7.7)
+``STEP_ACQ``       3:0      FFE              step s_c, acquisition
+``STEP_ACQ``       7:4      H1               step s_h, acquisition
+``STEP_ACQ``       11:8     LEVEL            step s_l, acquisition
+``STEP_ACQ``       15:12    THRESH           step s_t, acquisition
+``STEP_TRK``       15:0     as STEP_ACQ      steps in tracking
+``ADAPT_STATUS``   0        ACQ_DONE         acquisition commit made (section 7.5)
+``ADAPT_STATUS``   1        RELEASE          gated taps released (section 7.5)
+``TIMING_CTRL``    0        RUN              run timing recovery
+``TIMING_CTRL``    1        HOLD             hold the loop
+``TIMING_GAIN``    3:0      KP_ACQ           proportional shift, acquisition
+``TIMING_GAIN``    7:4      KI_ACQ           integral shift, acquisition
+``TIMING_GAIN``    11:8     KP_TRK           proportional shift, tracking
+``TIMING_GAIN``    15:12    KI_TRK           integral shift, tracking
+``TIMING_STATUS``  0        RAIL_LOW         code held at 0 (sticky)
+``TIMING_STATUS``  1        RAIL_HIGH        code held at 127 (sticky)
+``CAL_AMPL``       8:0      AMPL             mean magnitude of the trimmed
+                                             samples x 4 (section 6.5)
+``CAL_AMPL``       16       VALID            ``AMPL`` holds an estimate
+``SEQ_CTRL``       0        EN               sequencer drives the modes
+``SEQ_CTRL``       1        AUTO             start after every datapath reset
+``SEQ_STATE``      2:0      STEP             0 IDLE, 1 OFFSET, 2 TIMING, 3 FFE,
+                                             4 DFE, 5 TRACK
+``SEQ_STATE``      11:8     DONE             completed steps, bit 8 OFFSET to
+                                             bit 11 DFE
+``SEQ_STATE``      16       FROZEN           held by loss of signal
+=================  =======  ===============  ========================================
 
 ``irq`` is 1 while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is 1.
 
@@ -537,16 +544,16 @@ sequencer supplies the run, cadence and group values of section 10.1, and
 each group enable is the sequencer's value AND the ``ADAPT_CTRL`` bit. With
 ``SEQ_CTRL.EN`` at 0 they come from ``ADAPT_CTRL`` and ``TIMING_CTRL``.
 
-==================  ==========================================  ==================================
-Control             Software mode                               Meaning
-==================  ==========================================  ==================================
-run_a               ``ADAPT_CTRL.RUN``                          adaptation runs (``STATUS.ADAPT_RUN``)
-run_t               ``TIMING_CTRL.RUN``                         timing runs (``STATUS.TIMING_RUN``)
-track               ``ADAPT_CTRL.TRACK``                        tracking cadence and steps
-en_c, en_h, en_l    ``ADAPT_CTRL`` FFE, H1 and LEVEL            group enables
-halt_a              run_a = 0, ``ADAPT_CTRL.FREEZE`` or ``los``  adaptation halted
-halt_t              run_t = 0, ``TIMING_CTRL.HOLD`` or ``los``   timing halted
-==================  ==========================================  ==================================
+================  ===========================================  ======================================
+Control           Software mode                                Meaning
+================  ===========================================  ======================================
+run_a             ``ADAPT_CTRL.RUN``                           adaptation runs (``STATUS.ADAPT_RUN``)
+run_t             ``TIMING_CTRL.RUN``                          timing runs (``STATUS.TIMING_RUN``)
+track             ``ADAPT_CTRL.TRACK``                         tracking cadence and steps
+en_c, en_h, en_l  ``ADAPT_CTRL`` FFE, H1 and LEVEL             group enables
+halt_a            run_a = 0, ``ADAPT_CTRL.FREEZE`` or ``los``  adaptation halted
+halt_t            run_t = 0, ``TIMING_CTRL.HOLD`` or ``los``   timing halted
+================  ===========================================  ======================================
 
 Let k be the index of a valid word since the datapath reset (the first word
 is k = 0) and t the cycle in which it is on the ADC port. The word is
@@ -569,8 +576,9 @@ track in cycle t + 2.
 For a selected lane n the window is w[i] = x[n + 14 - i], i = 0 to 14, taken
 from the extended vector of its word (section 2.3), so w[P] is the sample of
 the symbol decided in output lane n. y_n is the corrected sample of the
-decision stage (y_n = z_n in ``lq_eq_ffe``, y_n = z_n - h1 x A[a_(n-1)] in
-``lq_eq_dfe`` with the h1 of the word's set), a_n its level and a_(n-1) the
+decision stage (y_n = z_n in ``lq_eq_ffe``, y_n = z_n - ceil(h1 x A[a_(n-1)])
+in ``lq_eq_dfe`` with the h1 of the word's set, which is
+floor(z_n - h1 x A[a_(n-1)])), a_n its level and a_(n-1) the
 level of lane n - 1, which for lane 0 is the last level of the previous
 valid word (0 after a datapath reset).
 
@@ -579,9 +587,10 @@ sgn(v) is +1 for v >= 0 and -1 otherwise.
 
 The adaptation parameters are held in 22-bit signed accumulators. The value
 of a W-bit parameter is R_W(acc) = sat_W(floor((acc + 2^(F - 1)) / 2^F))
-with F = 22 - W, which is W = 9 and F = 13 for the FFE taps and h1 and
-W = 10 and F = 12 for the thresholds and levels. ``LEVELs`` reads R_10 of
-the level accumulator s.
+with F = 22 - W, which is W = 9 and F = 13 for the FFE taps, W = 11 and
+F = 11 for h1 (``SHADOW_H1``, in 1/4 z LSB) and W = 10 and F = 12 for the
+thresholds and levels. One z LSB of h1 is 2^13 in its accumulator.
+``LEVELs`` reads R_10 of the level accumulator s.
 
 7.3 Updates
 -----------
@@ -619,7 +628,7 @@ returns to 0, and for that token:
 
 1. In cycle t + D + 3, unless halt_a is 1 in that cycle, adaptation writes
    the shadow set: ``SHADOW_Ci`` = R_9(acc_c[i]) for every tap,
-   ``SHADOW_H1`` = R_9(acc_h) and ``SHADOW_Tj`` = R_10(acc_T[j]), from the
+   ``SHADOW_H1`` = R_11(acc_h) and ``SHADOW_Tj`` = R_10(acc_T[j]), from the
    accumulators held in that cycle. The shadow set holds them from cycle
    t + D + 4.
 2. In cycle t + D + 4, unless halt_a is 1 in that cycle, adaptation requests
@@ -655,6 +664,10 @@ cycles with ``RELEASE`` at 1 equal to ``GATE_LENGTH`` or above (a length of 0
 acts as 1), so the next commit evaluates every tap again. A ``GATE_PERIOD``
 of 0 disables releases, and the counter goes on counting.
 The release counter and ``RELEASE`` are cleared at the cold start.
+
+In ``lq_eq_dfe`` an adaptation commit never gates tap P + 1, whatever its
+magnitude and its shadow gate flag, and clears that flag. A software commit
+evaluates the tap by the rules of section 6.2.
 
 7.6 Cold start and software writes
 ----------------------------------
