@@ -42,7 +42,10 @@ constexpr int     kCoefMin        = -256;
 constexpr int     kCoefMax        = 255;
 constexpr int     kThrMin         = -512;
 constexpr int     kThrMax         = 511;
+constexpr int     kH1Min          = -(1 << (LQ_H1_FIELD_W - 1));
+constexpr int     kH1Max          = (1 << (LQ_H1_FIELD_W - 1)) - 1;
 constexpr double  kZPerLsb        = 8.0;
+constexpr double  kH1PerLsb       = kZPerLsb * (1 << LQ_H1_FIELD_FRAC);
 
 const char* const kVariant = kDfe ? "lq_eq_dfe" : "lq_eq_ffe";
 
@@ -216,7 +219,7 @@ int main(int argc, char** argv) {
     LqCoefSet set;
     for (int i = 0; i < lq::kTaps; ++i)
       set.coef[i] = quantize(serial.result.coefs[i], lq::kUnity, kCoefMin, kCoefMax);
-    set.h1 = kDfe ? quantize(serial.result.h1, kZPerLsb, kCoefMin, kCoefMax) : 0;
+    set.h1 = kDfe ? quantize(serial.result.h1, kH1PerLsb, kH1Min, kH1Max) : 0;
     for (int j = 0; j < lq::kThr; ++j) set.thr[j] = quantize(serial.result.thresholds[j], kZPerLsb, kThrMin, kThrMax);
 
     RunResult run = run_block(params, level->noise_lsb, serial.main_pos, set, 101 + index);
@@ -238,7 +241,8 @@ int main(int argc, char** argv) {
 
     std::printf("       set: c =");
     for (int i = 0; i < lq::kTaps; ++i) std::printf(" %d", set.coef[i]);
-    std::printf(", h1 = %d, T = %d %d %d\n", set.h1, set.thr[0], set.thr[1], set.thr[2]);
+    std::printf(", h1 = %.2f, T = %d %d %d\n", set.h1 / double(1 << LQ_H1_FIELD_FRAC), set.thr[0], set.thr[1],
+                set.thr[2]);
     std::fflush(stdout);
   }
 

@@ -51,7 +51,7 @@ int LqDatapath::slice(int z, const int thr[kThr]) {
 int LqDatapath::dfe_level(int z, int previous, const LqCoefSet& set) {
   int level = 0;
   for (int j = 0; j < kThr; ++j)
-    if (z >= set.thr[j] + set.h1 * kAmplitude[previous]) ++level;
+    if (z >= set.thr[j] + h1_offset(set.h1, kAmplitude[previous])) ++level;
   return level;
 }
 
@@ -79,7 +79,7 @@ void LqDatapath::process(const std::vector<int>& raw, LqWord& word) {
   for (int n = 0; n < lanes_; ++n) {
     int z = word.z[n];
     if (dfe_) {
-      word.yhat[n] = z - active_.h1 * kAmplitude[previous];
+      word.yhat[n] = z - h1_offset(active_.h1, kAmplitude[previous]);
       previous = dfe_level(z, previous, active_);
     } else {
       word.yhat[n] = z;
@@ -357,7 +357,7 @@ void LqModel::run_loops(const Registers& held, uint32_t held_gated) {
   if (aout.commit) {
     commit_accepted = !pending_ || (pending_applied_ && pending_apply_cycle_ + 1 == now);
     if (commit_accepted) {
-      commit_shadow(aout.gate_enable, held.gate_thresh);
+      commit_shadow(aout.gate_enable, held.gate_thresh, true);
       if (aout.gate_clear)
         for (int i = 0; i < kTaps; ++i) shadow_.gated[i] = false;
     }
@@ -567,11 +567,12 @@ void LqModel::update_irq(uint64_t now) {
 bool LqModel::pending_now() const { return pending_; }
 
 // Commit accepted in this cycle, software or adaptation
-void LqModel::commit_shadow(bool gate_enable, int gate_thresh) {
+void LqModel::commit_shadow(bool gate_enable, int gate_thresh, bool adaptation) {
   const int main_pos = datapath_.main_pos();
+  const int kept = dfe_ && adaptation ? main_pos + 1 : main_pos;
   pending_set_ = shadow_;
   for (int i = 0; i < kTaps; ++i) {
-    bool gate = gate_enable && i != main_pos &&
+    bool gate = gate_enable && i != main_pos && i != kept &&
                 (shadow_.gated[i] || std::abs(shadow_.coef[i]) < gate_thresh);
     shadow_.gated[i] = gate;
     pending_set_.gated[i] = gate;
@@ -728,7 +729,7 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
     if (data & kCmdSeqStart) refused |= dp || !(regs_.seq_ctrl & kSeqEnable);
     if (refused) return true;
 
-    if (data & kCmdCommit) commit_shadow(regs_.gate_en, regs_.gate_thresh);
+    if (data & kCmdCommit) commit_shadow(regs_.gate_en, regs_.gate_thresh, false);
     if (data & kCmdSatClear) {
       sat_cleared_ = true;
       sat_clear_cycle_ = cycle_;
@@ -842,7 +843,7 @@ bool LqModel::apb_write(uint32_t addr, uint32_t data, bool& known) {
       shadow_.coef[loop_writes_.shadow_index] = sign_extend(data, 9);
     } else if (shadow_h1) {
       loop_writes_.shadow_index = kTaps;
-      shadow_.h1 = sign_extend(data, 9);
+      shadow_.h1 = sign_extend(data, kH1W);
     } else {
       loop_writes_.shadow_index = kTaps + 1 + static_cast<int>((addr - kRegShadowT0) / 4);
       shadow_.thr[(addr - kRegShadowT0) / 4] = sign_extend(data, 10);
@@ -959,14 +960,14 @@ void LqModel::apb_read(uint32_t addr, Out& out) {
     if (in_block(addr, kRegShadowC0, kTaps))
       value = field(shadow.coef[(addr - kRegShadowC0) / 4], 9);
     else if (addr == kRegShadowH1)
-      value = field(shadow.h1, 9);
+      value = field(shadow.h1, kH1W);
     else if (in_block(addr, kRegShadowT0, kThr))
       value = field(shadow.thr[(addr - kRegShadowT0) / 4], 10);
     else if (in_block(addr, kRegActiveC0, kTaps)) {
       int i = (addr - kRegActiveC0) / 4;
       value = field(active.gated[i] ? 0 : active.coef[i], 9);
     } else if (addr == kRegActiveH1)
-      value = field(active.h1, 9);
+      value = field(active.h1, kH1W);
     else if (in_block(addr, kRegActiveT0, kThr))
       value = field(active.thr[(addr - kRegActiveT0) / 4], 10);
     else if (addr == kRegActiveGated || addr == kRegShadowGated) {

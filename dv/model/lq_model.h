@@ -28,6 +28,9 @@ constexpr int kLevels = 4;
 constexpr int kAdaptLanes = 10;
 constexpr int kTrackDiv = 64;
 constexpr int kAccW = 22;
+constexpr int kH1Frac = 2;
+constexpr int kH1W = 9 + kH1Frac;
+constexpr int kH1Scale = 1 << kH1Frac;
 constexpr int kPhaseFrac = 12;
 constexpr int kPhaseAccMax = (1 << 19) - 1;
 constexpr int kHistBins = 64;
@@ -104,7 +107,7 @@ constexpr uint32_t kRegHist0       = 0x400;
 
 constexpr uint32_t kIdValue        = 0x4C514551;
 constexpr int      kVersionMajor   = 1;
-constexpr int      kVersionMinor   = 0;
+constexpr int      kVersionMinor   = 1;
 
 constexpr uint32_t kCmdCommit      = 1u << 0;
 constexpr uint32_t kCmdSatClear    = 1u << 1;
@@ -200,6 +203,12 @@ inline int sat10(int value) { return saturate(value, -512, 511); }
 
 // PAM4 symbol amplitude of level index
 constexpr int kAmplitude[4] = {-3, -1, 1, 3};
+
+// ceil(h1 x A) in z LSB, with kH1Frac fractional bits in h1
+inline int h1_offset(int h1, int amplitude) {
+  const int product = h1 * amplitude;
+  return product >= 0 ? (product + kH1Scale - 1) / kH1Scale : -((-product) / kH1Scale);
+}
 
 inline int timing_bias_reset(bool dfe) { return kTimingBiasReset[dfe ? 1 : 0]; }
 
@@ -830,7 +839,7 @@ class LqModel {
   void update_irq(uint64_t now);
   bool pending_now() const;
   void sat_range(uint64_t access, uint32_t& low, uint32_t& high) const;
-  void commit_shadow(bool gate_enable, int gate_thresh);
+  void commit_shadow(bool gate_enable, int gate_thresh, bool adaptation);
   void start_calibration();
   void calibration_word(const CalWord& word);
   void judge_los(const Registers& held);

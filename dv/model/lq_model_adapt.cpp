@@ -130,7 +130,7 @@ void LqAdapt::outputs(const In& in, Out& out) const {
   if (!shadow_writes_.empty() && shadow_writes_.front().cycle == cycle_ && !in.ctl.halt_a) {
     out.shadow_write = true;
     for (int i = 0; i < kTaps; ++i) out.shadow_coef[i] = round_param(acc_.coef[i], 9);
-    out.shadow_h1 = round_param(acc_.h1, 9);
+    out.shadow_h1 = round_param(acc_.h1, kH1W);
     for (int j = 0; j < kThr; ++j) out.shadow_thr[j] = round_param(acc_.thr[j], 10);
   }
   if (!commits_.empty() && commits_.front().cycle == cycle_ && !in.ctl.halt_a) {
@@ -284,7 +284,7 @@ void LqAdapt::clock(const In& in, bool accept) {
     if (index < kTaps)
       acc_.coef[index] = sign_extend(in.shadow_data, 9) * (1 << (kAccW - 9));
     else if (index == kTaps)
-      acc_.h1 = dfe_ ? sign_extend(in.shadow_data, 9) * (1 << (kAccW - 9)) : 0;
+      acc_.h1 = dfe_ ? sign_extend(in.shadow_data, kH1W) * (1 << (kAccW - kH1W)) : 0;
     else if (index <= kTaps + kThr)
       acc_.thr[index - kTaps - 1] = sign_extend(in.shadow_data, 10) * (1 << (kAccW - 10));
   }

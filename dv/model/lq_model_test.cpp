@@ -2,6 +2,7 @@
 // lq_model_test.cpp : self-checks of the reference model
 // ============================================================================
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
@@ -113,7 +114,7 @@ struct Driver {
   }
 };
 
-// Flat serial equalizer over a trimmed stream
+// Flat serial equalizer over a trimmed stream, compared at the scale of h1
 std::vector<int> serial_levels(const std::vector<int>& x, const LqCoefSet& set, int main_pos,
                                bool dfe, size_t count) {
   std::vector<int> levels;
@@ -128,7 +129,7 @@ std::vector<int> serial_levels(const std::vector<int>& x, const LqCoefSet& set, 
     z = z > 511 ? 511 : (z < -512 ? -512 : z);
     int level = 0;
     for (int j = 0; j < kThr; ++j)
-      if (z >= set.thr[j] + (dfe ? set.h1 * kAmplitude[previous] : 0)) ++level;
+      if (kH1Scale * z >= kH1Scale * set.thr[j] + (dfe ? set.h1 * kAmplitude[previous] : 0)) ++level;
     levels.push_back(level);
     previous = level;
   }
@@ -177,7 +178,7 @@ void test_datapath(int lanes, bool dfe, uint32_t seed) {
   LqCoefSet set;
   for (int i = 0; i < kTaps; ++i) set.coef[i] = i == main_pos ? 128 : uniform(-30, 30);
   for (int j = 0; j < kThr; ++j) set.thr[j] = init[j] + uniform(-20, 20);
-  set.h1 = dfe ? uniform(-60, 60) : 0;
+  set.h1 = dfe ? uniform(-60 * kH1Scale, 60 * kH1Scale) : 0;
   datapath.set_active(set);
   int trims[kSubAdc];
   for (int k = 0; k < kSubAdc; ++k) {
@@ -188,10 +189,18 @@ void test_datapath(int lanes, bool dfe, uint32_t seed) {
   std::vector<int> stream;
   std::vector<int> levels;
   std::vector<int> raw(lanes);
+  int yhat_wrong = 0;
   for (int w = 0; w < 50; ++w) {
     for (int n = 0; n < lanes; ++n) raw[n] = uniform(-64, 63);
     LqWord word;
     datapath.process(raw, word);
+
+    // y_hat = floor(z - h1 x A[previous])
+    for (int n = 0; n < lanes; ++n) {
+      const int previous = n == 0 ? word.carry_in : word.levels[n - 1];
+      const double exact = word.z[n] - (dfe ? set.h1 * kAmplitude[previous] / double(kH1Scale) : 0.0);
+      if (word.yhat[n] != static_cast<int>(std::floor(exact))) ++yhat_wrong;
+    }
     for (int n = 0; n < lanes; ++n) {
       size_t k = stream.size();
       stream.push_back(sat7(raw[n] - trims[k % kSubAdc]));
@@ -204,6 +213,8 @@ void test_datapath(int lanes, bool dfe, uint32_t seed) {
     if (levels[m] != expected[m]) ++wrong;
   check(wrong == 0, "datapath " + std::string(dfe ? "dfe" : "ffe") + std::to_string(lanes),
         std::to_string(wrong) + " decisions differ");
+  check(yhat_wrong == 0, "y_hat " + std::string(dfe ? "dfe" : "ffe") + std::to_string(lanes),
+        std::to_string(yhat_wrong) + " corrected samples differ");
 }
 
 // ----------------------------------------------------------------------------
@@ -297,6 +308,7 @@ void test_reset_reads(bool dfe) {
   expect_read(0, kRegCommitCount, 1, "committed COMMIT_COUNT");
   check(d.read(kRegShadowGated) != 0 && d.read(kRegActiveGated) != 0,
         "committed set has gated taps" + tag);
+  check((d.read(kRegShadowGated) >> 3) & 1, "software commit gates P + 1" + tag);
 
   // In the reset, from MAIN_POS and THRESH_INITj as held
   d.write(kRegMainPos, 3);
@@ -722,6 +734,18 @@ void test_adapt_arithmetic() {
         "R9 of negative halves");
   check(LqAdapt::round_param((1 << 21) - 1, 9) == 255, "R9 saturates high");
   check(LqAdapt::round_param(-(1 << 21), 9) == -256, "R9 at the low end");
+  const int h1_half = 1 << (kAccW - kH1W - 1);
+  const int h1_top = (1 << (kH1W - 1)) - 1;
+  check(LqAdapt::round_param(1 << 13, kH1W) == kH1Scale && LqAdapt::round_param(h1_half - 1, kH1W) == 0 &&
+            LqAdapt::round_param(h1_half, kH1W) == 1 && LqAdapt::round_param((1 << 21) - 1, kH1W) == h1_top &&
+            LqAdapt::round_param(-(1 << 21), kH1W) == -h1_top - 1,
+        "R of h1, one z LSB at 2^13");
+  int offsets_wrong = 0;
+  for (int h1 = -h1_top - 1; h1 <= h1_top; ++h1)
+    for (int amplitude : kAmplitude)
+      if (h1_offset(h1, amplitude) != static_cast<int>(std::ceil(h1 * amplitude / double(kH1Scale))))
+        ++offsets_wrong;
+  check(offsets_wrong == 0, "ceil(h1 x A) over the h1 range", std::to_string(offsets_wrong) + " wrong");
   check(LqAdapt::round_param(-(1 << 21), 10) == -512 && LqAdapt::round_param(2047, 10) == 0 &&
             LqAdapt::round_param(2048, 10) == 1,
         "R10");
@@ -1106,6 +1130,22 @@ void test_adapt_cycles(bool dfe) {
             std::to_string(d.model.commit_pending()));
   d.write(kRegAdaptCtrl, kAdaptLevel);
   check(!d.write(kRegShadowC0, 3), "shadow write accepted when adaptation stops" + tag);
+
+  // Tracking commits gate every small tap but P, and lq_eq_dfe keeps P + 1
+  d.write(kRegGateThresh, 255);
+  d.write(kRegAdaptCtrl, kAdaptRun | kAdaptTrack | kAdaptLevel | kAdaptFfe);
+  for (int w = 0; w < 4 * kTrackDiv; ++w) d.word(rng);
+  d.idle_until(d.model.cycle() + 20);
+  const uint32_t main_pos = d.read(kRegMainPos);
+  uint32_t expected_gated = 0x7FFFu & ~(1u << main_pos);
+  if (dfe) expected_gated &= ~(1u << (main_pos + 1));
+  const uint32_t shadow_gated = d.read(kRegShadowGated);
+  const uint32_t active_gated = d.read(kRegActiveGated);
+  check(shadow_gated == expected_gated && active_gated == expected_gated,
+        "tracking commit gates all but P" + std::string(dfe ? " and P + 1" : "") + tag,
+        std::to_string(shadow_gated) + " " + std::to_string(active_gated));
+  d.write(kRegAdaptCtrl, kAdaptLevel);
+  d.write(kRegGateThresh, 2);
 
   // Datapath reset: LEVELs 0 during it and in the first cycle after
   d.write(kRegCtrl, 1);

@@ -230,7 +230,7 @@ BlockState PerfBench::read_state() {
   state.pending = status & (1u << LQ_STATUS_PENDING);
 
   for (int i = 0; i < lq::kTaps; ++i) state.shadow_coef[i] = lq::sign_extend(read(LQ_REG_SHADOW_C(i)), 9);
-  if (kPerfDfe) state.shadow_h1 = lq::sign_extend(read(LQ_REG_SHADOW_H1), 9);
+  if (kPerfDfe) state.shadow_h1 = lq::sign_extend(read(LQ_REG_SHADOW_H1), LQ_H1_FIELD_W);
   for (int j = 0; j < lq::kThr; ++j) state.shadow_thr[j] = lq::sign_extend(read(LQ_REG_SHADOW_T(j)), 10);
   state.shadow_gated = read(LQ_REG_SHADOW_GATED);
   state.active_gated = read(LQ_REG_ACTIVE_GATED);
@@ -249,7 +249,7 @@ BlockState PerfBench::read_state() {
       next.gated[i] = (state.active_gated >> i) & 1;
       next.coef[i] = lq::sign_extend(read(LQ_REG_ACTIVE_C(i)), 9);
     }
-    if (kPerfDfe) next.h1 = lq::sign_extend(read(LQ_REG_ACTIVE_H1), 9);
+    if (kPerfDfe) next.h1 = lq::sign_extend(read(LQ_REG_ACTIVE_H1), LQ_H1_FIELD_W);
     for (int j = 0; j < lq::kThr; ++j) next.thr[j] = lq::sign_extend(read(LQ_REG_ACTIVE_T(j)), 10);
   }
 

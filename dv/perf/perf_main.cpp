@@ -73,7 +73,7 @@ void print_state(const BlockState& state) {
   std::printf("  state: step %s, phase code %d, %d taps gated, %u updates, %u commits, c =", step_name(state.seq_state),
               state.phase_code, gated_count(state.active_gated), state.update_count, state.commit_count);
   for (int i = 0; i < lq::kTaps; ++i) std::printf(" %d", state.next.coef[i]);
-  if (kPerfDfe) std::printf(", h1 = %d", state.next.h1);
+  if (kPerfDfe) std::printf(", h1 = %.2f", state.next.h1 / double(1 << LQ_H1_FIELD_FRAC));
   std::printf(", T = %d %d %d, L = %d %d %d %d, trims", state.next.thr[0], state.next.thr[1], state.next.thr[2],
               state.levels[0], state.levels[1], state.levels[2], state.levels[3]);
   for (int k = 0; k < lq::kSubAdc; ++k) std::printf(" %d", state.trims[k]);
@@ -341,7 +341,7 @@ void write_trims(PerfBench& bench, const BlockState& state) {
 
 void write_shadow(PerfBench& bench, const BlockState& state, const int* coef) {
   for (int i = 0; i < lq::kTaps; ++i) bench.write(LQ_REG_SHADOW_C(i), static_cast<uint32_t>(coef[i]) & 0x1FF);
-  if (kPerfDfe) bench.write(LQ_REG_SHADOW_H1, static_cast<uint32_t>(state.shadow_h1) & 0x1FF);
+  if (kPerfDfe) bench.write(LQ_REG_SHADOW_H1, static_cast<uint32_t>(state.shadow_h1) & ((1u << LQ_H1_FIELD_W) - 1));
   for (int j = 0; j < lq::kThr; ++j) bench.write(LQ_REG_SHADOW_T(j), static_cast<uint32_t>(state.shadow_thr[j]) & 0x3FF);
 }
 

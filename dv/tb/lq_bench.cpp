@@ -214,7 +214,7 @@ void LqBench::random_set(int main_pos, bool extreme) {
   write_shadow_thr(0, t1 - random_int(150, 300));
   write_shadow_thr(1, t1);
   write_shadow_thr(2, t1 + random_int(150, 300));
-  if (dfe) write_shadow_h1(random_int(-60, 60));
+  if (dfe) write_shadow_h1(random_int(-60 * lq::kH1Scale, 60 * lq::kH1Scale));
   commit();
 }
 

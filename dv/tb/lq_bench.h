@@ -108,7 +108,7 @@ class LqBench {
   // Coefficient helpers
   void write_shadow_coef(int tap, int value) { write_ok(lq::kRegShadowC0 + 4 * tap, value & 0x1FF); }
   void write_shadow_thr(int j, int value) { write_ok(lq::kRegShadowT0 + 4 * j, value & 0x3FF); }
-  void write_shadow_h1(int value) { write_ok(lq::kRegShadowH1, value & 0x1FF); }
+  void write_shadow_h1(int value) { write_ok(lq::kRegShadowH1, value & ((1 << lq::kH1W) - 1)); }
   void commit();
   void random_set(int main_pos, bool extreme = false);
 

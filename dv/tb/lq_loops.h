@@ -55,7 +55,7 @@ inline SetRead read_set(LqBench& bench, bool active) {
   uint32_t base_thr = active ? lq::kRegActiveT0 : lq::kRegShadowT0;
   for (int i = 0; i < lq::kTaps; ++i) set.coef[i] = read_signed(bench, base_coef + 4 * i, 9);
   for (int j = 0; j < lq::kThr; ++j) set.thr[j] = read_signed(bench, base_thr + 4 * j, 10);
-  if (bench.dfe) set.h1 = read_signed(bench, active ? lq::kRegActiveH1 : lq::kRegShadowH1, 9);
+  if (bench.dfe) set.h1 = read_signed(bench, active ? lq::kRegActiveH1 : lq::kRegShadowH1, lq::kH1W);
   set.gated = bench.read_ok(active ? lq::kRegActiveGated : lq::kRegShadowGated);
   return set;
 }

@@ -162,7 +162,7 @@ LQ_TEST(adapt_commit_every_update, kBoth) {
   const int rounds = bench.lanes >= 160 ? 3 : 6;
   for (int round = 0; round < rounds; ++round) {
     bench.write_ok(regs::kAdaptCtrl, regs::kAdaptGroups);
-    if (bench.dfe) bench.write_shadow_h1(bench.random_int(-90, 90));
+    if (bench.dfe) bench.write_shadow_h1(bench.random_int(-90 * kH1Scale, 90 * kH1Scale));
     bench.write_shadow_thr(1, bench.random_int(-40, 40));
     uint32_t commits = bench.read_ok(kRegCommitCount);
     uint32_t updates = bench.read_ok(regs::kUpdateCount);
@@ -303,7 +303,7 @@ LQ_TEST(adapt_software_resume, kBoth) {
   for (int i = 0; i < kTaps; ++i)
     if (i != level.main_pos) written.coef[i] = saturate(adapted.coef[i] + (i % 2 ? 40 : -40), -256, 255);
   for (int j = 0; j < kThr; ++j) written.thr[j] = adapted.thr[j] + 24;
-  written.h1 = bench.dfe ? adapted.h1 + 20 : 0;
+  written.h1 = bench.dfe ? adapted.h1 + 20 * kH1Scale : 0;
   for (int i = 0; i < kTaps; ++i) bench.write_shadow_coef(i, written.coef[i]);
   for (int j = 0; j < kThr; ++j) bench.write_shadow_thr(j, written.thr[j]);
   if (bench.dfe) bench.write_shadow_h1(written.h1);
@@ -315,7 +315,7 @@ LQ_TEST(adapt_software_resume, kBoth) {
   const int step_t = (regs::kStepAcqReset >> 12) & 15;
   const int tokens = regs::kCommitIntvlReset;
   const int bound_c = (tokens * 10 * 64 << step_c) / 8192 + 1;
-  const int bound_h = (tokens * 30 << step_h) / 8192 + 1;
+  const int bound_h = (tokens * 30 << step_h) / (1 << (kAccW - kH1W)) + 1;
   const int bound_t = (tokens << step_t) / 4096 + 1;
 
   uint32_t commits = bench.read_ok(kRegCommitCount);

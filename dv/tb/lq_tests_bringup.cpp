@@ -471,7 +471,7 @@ LQ_TEST(seq_h1_in_ffe, kDfe) {
   int reads = 0;
   int h1 = 0;
   while (static_cast<int>(bench.read_ok(regs::kSeqState) & 7) == regs::kFfe && reads < 200) {
-    h1 = read_signed(bench, kRegShadowH1, 9);
+    h1 = read_signed(bench, kRegShadowH1, kH1W);
     if (h1 != 0) ++moved;
     const uint32_t now = bench.read_ok(regs::kUpdateCount);
     bench.expect(now >= updates, "UPDATE_COUNT fell from %u to %u", updates, now);

@@ -22,7 +22,7 @@ LQ_TEST(register_reset_values, kBoth) {
   };
   std::vector<Expected> table = {
       {kRegId, kIdValue},
-      {kRegConfig, (bench.dfe ? 1u : 0u) | (lanes << 8) | (1u << 24)},
+      {kRegConfig, (bench.dfe ? 1u : 0u) | (lanes << 8) | (1u << 16) | (1u << 24)},
       {kRegCtrl, 0},
       {kRegCmd, 0},
       {kRegIrqStatus, 0},
@@ -145,8 +145,8 @@ LQ_TEST(register_access, kBoth) {
     }
   }
   if (bench.dfe) {
-    bench.write_ok(kRegShadowH1, 0x100);
-    bench.expect(bench.read_ok(kRegShadowH1) == 0xFFFFFF00u, "SHADOW_H1 not sign-extended");
+    bench.write_ok(kRegShadowH1, 1u << (kH1W - 1));
+    bench.expect(bench.read_ok(kRegShadowH1) == ~((1u << (kH1W - 1)) - 1), "SHADOW_H1 not sign-extended");
   }
 
   // Value rules
@@ -585,7 +585,7 @@ LQ_TEST(apb_random, kBoth) {
       else if (target < 18)
         bench.write(kRegShadowT0 + 4 * (target - 15), bench.rng() & 0x3FF);
       else
-        bench.write(kRegShadowH1, bench.random_int(-100, 100) & 0x1FF);
+        bench.write(kRegShadowH1, bench.random_int(-100 * kH1Scale, 100 * kH1Scale) & ((1u << kH1W) - 1));
     } else if (pick < 58) {
       bench.write(kRegCmd, kCmdCommit);
     } else if (pick < 63) {

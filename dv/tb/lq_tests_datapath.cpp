@@ -31,7 +31,8 @@ void random_trims(LqBench& bench, int span) {
 }
 
 // Serial equalizer written apart from the model: plain loops over the
-// stream of trimmed samples. Returns the decision of sample m.
+// stream of trimmed samples, compared at the scale of h1. Returns the
+// decision of sample m.
 struct SerialReference {
   std::vector<int> x;
   int coef[15] = {};
@@ -54,8 +55,8 @@ struct SerialReference {
       int level = 0;
       for (int j = 0; j < 3; ++j) {
         static const int amplitude[4] = {-3, -1, 1, 3};
-        long threshold = thr[j] + (dfe ? h1 * amplitude[previous] : 0);
-        if (z >= threshold) ++level;
+        long threshold = long(lq::kH1Scale) * thr[j] + (dfe ? h1 * amplitude[previous] : 0);
+        if (long(lq::kH1Scale) * z >= threshold) ++level;
       }
       levels.push_back(level);
       previous = level;
@@ -180,7 +181,7 @@ LQ_TEST(commit_consecutive, kBoth) {
     bench.write_shadow_coef(bench.random_int(0, 14), bench.random_int(-40, 40));
     int t1 = bench.random_int(-30, 30);
     bench.write_shadow_thr(bench.random_int(0, 2), t1 + 200 * bench.random_int(-1, 1));
-    if (bench.dfe) bench.write_shadow_h1(bench.random_int(-80, 80));
+    if (bench.dfe) bench.write_shadow_h1(bench.random_int(-80 * kH1Scale, 80 * kH1Scale));
     bench.valid_cycles.insert(bench.cycle() + 1);
     bench.commit();
   }
@@ -190,7 +191,7 @@ LQ_TEST(commit_consecutive, kBoth) {
   bench.valid_ratio = 1.0;
   for (int word = 0; word < 40; ++word) {
     if (bench.dfe)
-      bench.write_shadow_h1(bench.random_int(-80, 80));
+      bench.write_shadow_h1(bench.random_int(-80 * kH1Scale, 80 * kH1Scale));
     else
       bench.write_shadow_thr(1, bench.random_int(-30, 30));
     bench.commit();
@@ -425,7 +426,7 @@ LQ_TEST(dfe_carry_flip, kDfe) {
   start(bench);
   const int main_pos = 2;
   const int lanes = bench.lanes;
-  bench.write_shadow_h1(100);
+  bench.write_shadow_h1(100 * kH1Scale + 2);
   bench.commit();
   bench.run(4);
 
@@ -457,7 +458,7 @@ LQ_TEST(dfe_carry_flip, kDfe) {
   serial.coef[main_pos] = kUnity;
   serial.thr[0] = -256;
   serial.thr[2] = 256;
-  serial.h1 = 100;
+  serial.h1 = 100 * kH1Scale + 2;
   serial.main_pos = main_pos;
   serial.dfe = true;
   std::vector<int> expected = serial.decide(static_cast<long>(outputs.size()) * lanes);
@@ -495,7 +496,7 @@ LQ_TEST(serial_invariant, kBoth) {
   serial.thr[2] = 200 + bench.random_int(-30, 30);
   for (int j = 0; j < 3; ++j) bench.write_shadow_thr(j, serial.thr[j]);
   if (bench.dfe) {
-    serial.h1 = bench.random_int(-40, 40);
+    serial.h1 = bench.random_int(-40 * kH1Scale, 40 * kH1Scale);
     bench.write_shadow_h1(serial.h1);
   }
 
@@ -601,7 +602,8 @@ LQ_TEST(extreme_thresholds, kBoth) {
     }
     if (bench.dfe) {
       int pick = bench.random_int(0, 3);
-      bench.write_shadow_h1(pick == 0 ? -256 : (pick == 1 ? 255 : bench.random_int(-256, 255)));
+      const int top = (1 << (kH1W - 1)) - 1;
+      bench.write_shadow_h1(pick == 0 ? -top - 1 : (pick == 1 ? top : bench.random_int(-top - 1, top)));
     }
     for (int i = 0; i < kTaps; ++i) bench.write_shadow_coef(i, bench.random_int(-256, 255));
     bench.commit();

@@ -456,7 +456,7 @@ void Bench::compare(uint64_t cycle, const LqAdapt::Out& expected, bool accept) {
         detail += " c" + std::to_string(i) + " expected " + std::to_string(expected.shadow_coef[i]) +
                   " seen " + std::to_string(seen);
     }
-    const int h1 = get_signed(top.adp_shadow_h1, 9);
+    const int h1 = get_signed(top.adp_shadow_h1, lq::kH1W);
     if (h1 != expected.shadow_h1)
       detail += " h1 expected " + std::to_string(expected.shadow_h1) + " seen " + std::to_string(h1);
     for (int j = 0; j < kThr; ++j) {

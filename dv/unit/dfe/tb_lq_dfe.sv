@@ -76,6 +76,15 @@ module tb_lq_dfe #(
     return (value < low) ? low : (value > high) ? high : value;
   endfunction
 
+  // ceil(h1 * A) in z LSB
+  localparam int H1_SCALE = 1 << LQ_H1_FRAC;
+
+  function automatic int h1_ceil(int h1, int amplitude);
+    int product;
+    product = h1 * amplitude;
+    return (product >= 0) ? (product + H1_SCALE - 1) / H1_SCALE : -((-product) / H1_SCALE);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Coefficient set of the current words
   // ---------------------------------------------------------------------------
@@ -90,17 +99,17 @@ module tb_lq_dfe #(
     set_thr[1] = centre;
     set_thr[0] = clip(centre - rand_range(20, 260), LQ_Z_MIN, LQ_Z_MAX);
     set_thr[2] = clip(centre + rand_range(20, 260), LQ_Z_MIN, LQ_Z_MAX);
-    set_h1     = rand_range(-h1_limit, h1_limit - 1);
+    set_h1     = rand_range(-H1_SCALE * h1_limit, H1_SCALE * h1_limit - 1);
     for (int s = 0; s < LQ_LEVELS; s++) begin
       for (int j = 0; j < LQ_THR_N; j++) begin
-        set_adj[s][j] = set_thr[j] + set_h1 * (2 * s - 3);
+        set_adj[s][j] = set_thr[j] + h1_ceil(set_h1, 2 * s - 3);
       end
     end
   endfunction
 
   // Unsorted thresholds over the whole 12-bit range
   function automatic void wild_set();
-    set_h1 = rand_range(-256, 255);
+    set_h1 = rand_range(-(1 << (LQ_H1_W - 1)), (1 << (LQ_H1_W - 1)) - 1);
     for (int j = 0; j < LQ_THR_N; j++) begin
       set_thr[j] = rand_range(LQ_Z_MIN, LQ_Z_MAX);
     end
@@ -113,7 +122,7 @@ module tb_lq_dfe #(
 
   // Level map 0 -> 1 -> 2 -> 0 (and 3 -> 0) for z = 0, so every lane depends on the carry
   function automatic void cycle_set();
-    set_h1 = rand_range(-256, 255);
+    set_h1 = rand_range(-(1 << (LQ_H1_W - 1)), (1 << (LQ_H1_W - 1)) - 1);
     for (int j = 0; j < LQ_THR_N; j++) begin
       set_thr[j] = 0;
     end
@@ -126,13 +135,13 @@ module tb_lq_dfe #(
   endfunction
 
   function automatic void flip_set();
-    set_h1     = 40;
+    set_h1     = 40 * H1_SCALE + 1;
     set_thr[0] = -100;
     set_thr[1] = 0;
     set_thr[2] = 100;
     for (int s = 0; s < LQ_LEVELS; s++) begin
       for (int j = 0; j < LQ_THR_N; j++) begin
-        set_adj[s][j] = set_thr[j] + set_h1 * (2 * s - 3);
+        set_adj[s][j] = set_thr[j] + h1_ceil(set_h1, 2 * s - 3);
       end
     end
   endfunction
@@ -255,7 +264,7 @@ module tb_lq_dfe #(
     end
     for (int k = 0; k < PICK_N; k++) begin
       lane                         = (k < LQ_ADAPT_LANES) ? sel + k * STEP : mon;
-      yhat[k*LQ_YHAT_W+:LQ_YHAT_W] = LQ_YHAT_W'(z[lane] - h1 * (2 * prev_level[lane] - 3));
+      yhat[k*LQ_YHAT_W+:LQ_YHAT_W] = LQ_YHAT_W'((H1_SCALE * z[lane] - h1 * (2 * prev_level[lane] - 3)) >>> LQ_H1_FRAC);
     end
     exp_dec_q.push_back(dec);
     exp_yhat_q.push_back(yhat);
