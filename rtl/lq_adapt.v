@@ -89,6 +89,7 @@ module lq_adapt (
   localparam integer COEF_FRAC    = LQ_ACC_W - LQ_COEF_W;
   localparam integer LVL_FRAC     = LQ_ACC_W - LQ_LVL_W;
   localparam integer THR_FRAC     = LQ_ACC_W - LQ_THR_W;
+  localparam integer H1_FRAC      = LQ_ACC_W - LQ_H1_W;
   localparam integer MAIN_ACC     = LQ_COEF_UNITY << COEF_FRAC;
   localparam integer AMPL3_W      = LQ_CAL_AMPL_W + 2;
   localparam integer ROT_LAST_N   = STRIDE - 1;
@@ -596,7 +597,8 @@ module lq_adapt (
 
   generate
     if (DFE != 0) begin : g_h1
-      wire adp_write = reg_shadow_wr && (reg_shadow_idx == IDX_H1[IDX_W-1:0]);
+      wire                adp_write = reg_shadow_wr && (reg_shadow_idx == IDX_H1[IDX_W-1:0]);
+      wire [LQ_ACC_W-1:0] adp_wdata_h1 = {reg_wdata[LQ_H1_W-1:0], {H1_FRAC{1'b0}}};
 
       lq_adapt_acc #(
           .DELTA_W(H1_STEP_W)
@@ -604,7 +606,7 @@ module lq_adapt (
           .clk           (clk),
           .rst_n         (rst_n),
           .adp_load      (adp_write || adp_cold),
-          .adp_load_value(adp_write ? adp_wdata_coef : {LQ_ACC_W{1'b0}}),
+          .adp_load_value(adp_write ? adp_wdata_h1 : {LQ_ACC_W{1'b0}}),
           .adp_update    (adp_apply_e2 && ctl_en_h1),
           .adp_delta     (adp_h1_step_e2),
           .adp_shift     (adp_step_h1),

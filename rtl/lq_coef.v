@@ -211,13 +211,18 @@ module lq_coef (
       wire [LQ_COEF_W-1:0] value;
       wire [    MAG_W-1:0] magnitude;
       wire                 below;
+      wire                 post_kept;
 
       assign value = coef_shadow_coefs[tap*LQ_COEF_W+:LQ_COEF_W];
       assign magnitude = value[LQ_COEF_W-1] ? (~value + 1'b1) : value;
       assign below = (magnitude < {1'b0, cfg_gate_thresh});
 
+      // The DFE's adaptation commits keep tap P + 1. Gated at 0 it would leave
+      // h1 alone with the first post-cursor at small swings.
+      assign post_kept = (HAS_H1 != 0) && !reg_commit && (({1'b0, coef_main_pos} + 1'b1) == TAP_ID);
+
       assign coef_gate_new[tap] = coef_gate_eval && ({1'b0, coef_main_pos} != TAP_ID) &&
-          (coef_shadow_gated[tap] || below);
+          !post_kept && (coef_shadow_gated[tap] || below);
       assign coef_commit_coefs[tap*LQ_COEF_W+:LQ_COEF_W] =
           coef_gate_new[tap] ? {LQ_COEF_W{1'b0}} : value;
     end
@@ -303,8 +308,10 @@ module lq_coef (
       reg  [LQ_ADJS_W-1:0] pending_adj;
       reg  [  LQ_H1_W-1:0] active_h1;
       reg  [LQ_ADJS_W-1:0] active_adj;
-      wire [ LQ_ADJ_W-1:0] h1_once;
-      wire [ LQ_ADJ_W-1:0] h1_thrice;
+      wire [ LQ_ADJ_W-1:0] h1_up_once;
+      wire [ LQ_ADJ_W-1:0] h1_down_once;
+      wire [ LQ_ADJ_W-1:0] h1_up_thrice;
+      wire [ LQ_ADJ_W-1:0] h1_down_thrice;
       wire [LQ_ADJS_W-1:0] commit_adj;
       wire [LQ_ADJS_W-1:0] cold_adj;
 
@@ -320,9 +327,15 @@ module lq_coef (
         end
       end
 
-      // Adjusted thresholds T_j + h1 * A[s] for A = -3, -1, +1, +3
-      assign h1_once   = {{(LQ_ADJ_W - LQ_H1_W) {coef_shadow_h1[LQ_H1_W-1]}}, coef_shadow_h1};
-      assign h1_thrice = h1_once + {h1_once[LQ_ADJ_W-2:0], 1'b0};
+      // Offsets ceil(h1 * A) for A = -3, -1, +1, +3. z is an integer, so a
+      // compare with T_j + ceil(h1 * A) is exact.
+      lq_dfe_offset u_offset (
+          .h1_value      (coef_shadow_h1),
+          .h1_up_once    (h1_up_once),
+          .h1_down_once  (h1_down_once),
+          .h1_up_thrice  (h1_up_thrice),
+          .h1_down_thrice(h1_down_thrice)
+      );
 
       for (thr = 0; thr < LQ_THR_N; thr = thr + 1) begin : g_adj
         wire [LQ_ADJ_W-1:0] base;
@@ -343,10 +356,10 @@ module lq_coef (
         assign cold_adj[(2*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W] = cold_base;
         assign cold_adj[(3*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W] = cold_base;
 
-        assign commit_adj[(0*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W] = base - h1_thrice;
-        assign commit_adj[(1*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W] = base - h1_once;
-        assign commit_adj[(2*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W] = base + h1_once;
-        assign commit_adj[(3*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W] = base + h1_thrice;
+        assign commit_adj[(0*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W] = base - h1_down_thrice;
+        assign commit_adj[(1*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W] = base - h1_down_once;
+        assign commit_adj[(2*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W] = base + h1_up_once;
+        assign commit_adj[(3*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W] = base + h1_up_thrice;
       end
 
       always @(posedge clk) begin

@@ -43,7 +43,6 @@ module lq_dfe #(
   localparam integer LEVELS     = $clog2(LANES);
   localparam integer D2_LEVELS  = (LEVELS + 1) / 2;
   localparam integer D3_LEVELS  = LEVELS - D2_LEVELS;
-  localparam integer H1_THREE_W = LQ_H1_W + 2;
   // verilog_format: on
 
   input clk;
@@ -269,8 +268,10 @@ module lq_dfe #(
   reg     [  LQ_SYM_W-1:0] dfe_prev_d4;
   reg     [  LQ_TAG_W-1:0] dfe_tag_d4;
   reg     [  LQ_TAG_W-1:0] dfe_set_tag_d4;
-  reg     [   LQ_H1_W-1:0] dfe_h1_d4;
-  reg     [H1_THREE_W-1:0] dfe_h1_three_d4;
+  reg     [  LQ_ADJ_W-1:0] dfe_up_once_d4;
+  reg     [  LQ_ADJ_W-1:0] dfe_down_once_d4;
+  reg     [  LQ_ADJ_W-1:0] dfe_up_thrice_d4;
+  reg     [  LQ_ADJ_W-1:0] dfe_down_thrice_d4;
   reg     [  PICK_Z_W-1:0] dfe_z_d4;
   reg     [PICK_LVL_W-1:0] dfe_before_d4;
 
@@ -283,15 +284,23 @@ module lq_dfe #(
     end
   end
 
-  // Three times h1 is registered to keep the adder out of the y_hat output path
-  wire signed [H1_THREE_W-1:0] h1_wide_d3;
-  wire signed [H1_THREE_W-1:0] h1_three_d3;
+  // The rounded h1 offsets are registered to keep their adders out of the
+  // y_hat output path
+  wire [LQ_ADJ_W-1:0] up_once_d3;
+  wire [LQ_ADJ_W-1:0] down_once_d3;
+  wire [LQ_ADJ_W-1:0] up_thrice_d3;
+  wire [LQ_ADJ_W-1:0] down_thrice_d3;
 
-  assign h1_wide_d3  = {{(H1_THREE_W - LQ_H1_W) {dfe_h1_d3[LQ_H1_W-1]}}, dfe_h1_d3};
-  assign h1_three_d3 = h1_wide_d3 + (h1_wide_d3 <<< 1);
+  lq_dfe_offset u_offset (
+      .h1_value      (dfe_h1_d3),
+      .h1_up_once    (up_once_d3),
+      .h1_down_once  (down_once_d3),
+      .h1_up_thrice  (up_thrice_d3),
+      .h1_down_thrice(down_thrice_d3)
+  );
 
   // Decision of the lane before each lane, the carry for lane 0
-  assign before_d3   = {level_d3[0+:DEC_W-LQ_SYM_W], dfe_carry_d4};
+  assign before_d3 = {level_d3[0+:DEC_W-LQ_SYM_W], dfe_carry_d4};
 
   integer slot_d3;
   integer code_d3;
@@ -332,28 +341,34 @@ module lq_dfe #(
 
   always @(posedge clk) begin
     if (dfe_valid_d3) begin
-      dfe_dec_d4      <= level_d3;
-      dfe_prev_d4     <= dfe_carry_d4;
-      dfe_tag_d4      <= dfe_tag_d3;
-      dfe_set_tag_d4  <= dfe_set_tag_d3;
-      dfe_h1_d4       <= dfe_h1_d3;
-      dfe_h1_three_d4 <= h1_three_d3;
-      dfe_z_d4        <= dfe_z_d3;
-      dfe_before_d4   <= pick_before_d3;
+      dfe_dec_d4         <= level_d3;
+      dfe_prev_d4        <= dfe_carry_d4;
+      dfe_tag_d4         <= dfe_tag_d3;
+      dfe_set_tag_d4     <= dfe_set_tag_d3;
+      dfe_up_once_d4     <= up_once_d3;
+      dfe_down_once_d4   <= down_once_d3;
+      dfe_up_thrice_d4   <= up_thrice_d3;
+      dfe_down_thrice_d4 <= down_thrice_d3;
+      dfe_z_d4           <= dfe_z_d3;
+      dfe_before_d4      <= pick_before_d3;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Corrected samples of the picked lanes
   // ---------------------------------------------------------------------------
-  wire signed [LQ_YHAT_W-1:0] h1_one_d4;
-  wire signed [LQ_YHAT_W-1:0] h1_three_d4;
+  wire signed [LQ_YHAT_W-1:0] up_once_d4;
+  wire signed [LQ_YHAT_W-1:0] down_once_d4;
+  wire signed [LQ_YHAT_W-1:0] up_thrice_d4;
+  wire signed [LQ_YHAT_W-1:0] down_thrice_d4;
   reg signed  [LQ_YHAT_W-1:0] z_wide_d4;
   reg         [   YHAT_W-1:0] yhat_d4;
 
-  assign h1_one_d4 = {{(LQ_YHAT_W - LQ_H1_W) {dfe_h1_d4[LQ_H1_W-1]}}, dfe_h1_d4};
-  assign h1_three_d4 = {
-    {(LQ_YHAT_W - H1_THREE_W) {dfe_h1_three_d4[H1_THREE_W-1]}}, dfe_h1_three_d4
+  assign up_once_d4 = {{(LQ_YHAT_W - LQ_ADJ_W) {dfe_up_once_d4[LQ_ADJ_W-1]}}, dfe_up_once_d4};
+  assign down_once_d4 = {{(LQ_YHAT_W - LQ_ADJ_W) {dfe_down_once_d4[LQ_ADJ_W-1]}}, dfe_down_once_d4};
+  assign up_thrice_d4 = {{(LQ_YHAT_W - LQ_ADJ_W) {dfe_up_thrice_d4[LQ_ADJ_W-1]}}, dfe_up_thrice_d4};
+  assign down_thrice_d4 = {
+    {(LQ_YHAT_W - LQ_ADJ_W) {dfe_down_thrice_d4[LQ_ADJ_W-1]}}, dfe_down_thrice_d4
   };
   assign dfe_yhat_d4 = yhat_d4;
 
@@ -362,17 +377,17 @@ module lq_dfe #(
 
   integer slot_d4;
 
-  // A = -3, -1, +1, +3 for levels 0 to 3
+  // y_hat = z - ceil(h1 * A) with A = -3, -1, +1, +3 for levels 0 to 3
   always @* begin
     for (slot_d4 = 0; slot_d4 < PICK_N; slot_d4 = slot_d4 + 1) begin
       z_wide_d4 = {
         {(LQ_YHAT_W - LQ_Z_W) {dfe_z_d4[slot_d4*LQ_Z_W+LQ_Z_W-1]}}, dfe_z_d4[slot_d4*LQ_Z_W+:LQ_Z_W]
       };
       case (dfe_before_d4[slot_d4*LQ_SYM_W+:LQ_SYM_W])
-        2'd0:    yhat_d4[slot_d4*LQ_YHAT_W+:LQ_YHAT_W] = z_wide_d4 + h1_three_d4;
-        2'd1:    yhat_d4[slot_d4*LQ_YHAT_W+:LQ_YHAT_W] = z_wide_d4 + h1_one_d4;
-        2'd2:    yhat_d4[slot_d4*LQ_YHAT_W+:LQ_YHAT_W] = z_wide_d4 - h1_one_d4;
-        default: yhat_d4[slot_d4*LQ_YHAT_W+:LQ_YHAT_W] = z_wide_d4 - h1_three_d4;
+        2'd0:    yhat_d4[slot_d4*LQ_YHAT_W+:LQ_YHAT_W] = z_wide_d4 + down_thrice_d4;
+        2'd1:    yhat_d4[slot_d4*LQ_YHAT_W+:LQ_YHAT_W] = z_wide_d4 + down_once_d4;
+        2'd2:    yhat_d4[slot_d4*LQ_YHAT_W+:LQ_YHAT_W] = z_wide_d4 - up_once_d4;
+        default: yhat_d4[slot_d4*LQ_YHAT_W+:LQ_YHAT_W] = z_wide_d4 - up_thrice_d4;
       endcase
     end
   end

@@ -3,6 +3,7 @@ rtl/lq_coef.v
 rtl/lq_dfe.v
 rtl/lq_dfe_compose.v
 rtl/lq_dfe_map.v
+rtl/lq_dfe_offset.v
 rtl/lq_dfe_prefix.v
 rtl/lq_ffe.v
 rtl/lq_ffe_booth_enc.v

@@ -471,6 +471,15 @@ module lq_regs #(
     (LQ_DATA_W - LQ_STATUS_TIMING_RUN - 1) {1'b0}
   };
 
+  // The software field of h1 is kept as literals for the header generator. A
+  // mismatch with the datapath format instantiates a missing module, so
+  // elaboration stops.
+  generate
+    if ((LQ_H1_FIELD_W != LQ_H1_W) || (LQ_H1_FIELD_FRAC != LQ_H1_FRAC)) begin : g_h1_field_check
+      lq_error_h1_field_mismatch u_h1_field_check ();
+    end
+  endgenerate
+
   // The sets read as the cold start (shadow) and 0 (active) while the cold
   // start is loaded, as the set registers have no reset of their own
   wire [  LQ_H1_W-1:0] shadow_h1 = {LQ_H1_W{~coef_cold}} & coef_shadow_h1;

@@ -22,7 +22,7 @@
 #define LQ_REG_STATUS             0x018u
 #define LQ_ID_VALUE               0x4C514551u
 #define LQ_VERSION_MAJOR          1
-#define LQ_VERSION_MINOR          0
+#define LQ_VERSION_MINOR          1
 
 /* CONFIG fields */
 #define LQ_CONFIG_DFE             0
@@ -106,6 +106,10 @@
 #define LQ_REG_ACTIVE_GATED       0x1D0u
 #define LQ_REG_SHADOW_GATED       0x1D4u
 #define LQ_REG_COMMIT_COUNT       0x1D8u
+
+/* SHADOW_H1 and ACTIVE_H1 hold h1 with LQ_H1_FIELD_FRAC fractional bits */
+#define LQ_H1_FIELD_W             11
+#define LQ_H1_FIELD_FRAC          2
 #define LQ_GATE_THRESH_W          8
 #define LQ_GATE_CTRL_EN           0
 #define LQ_MAIN_POS_RESET         2

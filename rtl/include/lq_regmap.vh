@@ -19,7 +19,7 @@ localparam [11:0]  LQ_REG_STATUS         = 12'h018;
 
 localparam [31:0]  LQ_ID_VALUE           = 32'h4C51_4551;
 localparam integer LQ_VERSION_MAJOR      = 1;
-localparam integer LQ_VERSION_MINOR      = 0;
+localparam integer LQ_VERSION_MINOR      = 1;
 
 // CONFIG fields
 localparam integer LQ_CONFIG_DFE         = 0;
@@ -108,6 +108,10 @@ localparam [11:0]  LQ_REG_ACTIVE_T0      = 12'h1C4;
 localparam [11:0]  LQ_REG_ACTIVE_GATED   = 12'h1D0;
 localparam [11:0]  LQ_REG_SHADOW_GATED   = 12'h1D4;
 localparam [11:0]  LQ_REG_COMMIT_COUNT   = 12'h1D8;
+
+// SHADOW_H1 and ACTIVE_H1 hold h1 with LQ_H1_FIELD_FRAC fractional bits
+localparam integer LQ_H1_FIELD_W         = 11;
+localparam integer LQ_H1_FIELD_FRAC      = 2;
 
 localparam integer LQ_GATE_THRESH_W      = 8;
 localparam integer LQ_GATE_CTRL_EN       = 0;

@@ -132,7 +132,7 @@ module lq_dfe_sva #(
       if (lane >= LANES) begin
         lane -= LANES;
       end
-      yhat_next[k*LQ_YHAT_W+:LQ_YHAT_W] = LQ_YHAT_W'(z_all[lane] - h1 * (2 * prev_all[lane] - 3));
+      yhat_next[k*LQ_YHAT_W+:LQ_YHAT_W] = LQ_YHAT_W'(((z_all[lane] <<< LQ_H1_FRAC) - h1 * (2 * prev_all[lane] - 3)) >>> LQ_H1_FRAC);
     end
   end
 
