@@ -40,6 +40,7 @@ lq_adapt_ring.v
 lq_adapt_round.v
 lq_adapt_sum.v
 lq_coef.v
+lq_dfe_offset.v
 lq_adapt_formal.sv
 
 [files]
@@ -53,4 +54,5 @@ rtl/lq_adapt_ring.v
 rtl/lq_adapt_round.v
 rtl/lq_adapt_sum.v
 rtl/lq_coef.v
+rtl/lq_dfe_offset.v
 dv/formal/adapt/lq_adapt_formal.sv

@@ -14,11 +14,12 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -I. --top lq_coef_formal lq_coef.v lq_coef_formal.sv
+read_slang -I. --top lq_coef_formal lq_coef.v lq_dfe_offset.v lq_coef_formal.sv
 prep -top lq_coef_formal
 
 [files]
 rtl/include/lq_defs.vh
 rtl/include/lq_regmap.vh
 rtl/lq_coef.v
+rtl/lq_dfe_offset.v
 dv/formal/coef/lq_coef_formal.sv

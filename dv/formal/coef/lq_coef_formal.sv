@@ -141,8 +141,9 @@ module lq_coef_formal (
 
   always @* begin
     for (tap = 0; tap < LQ_TAPS; tap = tap + 1) begin
+      // Tap P + 1 is never gated by an adaptation commit of the DFE
       ref_gated[tap] = ref_gate_on && (tap != coef_main_pos) &&
-          (coef_shadow_gated[tap] || ($signed(coef_shadow_coefs[tap*LQ_COEF_W+:LQ_COEF_W]) >
+          (reg_commit || (tap != coef_main_pos + 1)) && (coef_shadow_gated[tap] || ($signed(coef_shadow_coefs[tap*LQ_COEF_W+:LQ_COEF_W]) >
                                       -$signed({1'b0, cfg_gate_thresh}) &&
                                       $signed(coef_shadow_coefs[tap*LQ_COEF_W+:LQ_COEF_W]) <
                                       $signed({1'b0, cfg_gate_thresh})));
@@ -150,6 +151,17 @@ module lq_coef_formal (
           ref_gated[tap] ? {LQ_COEF_W{1'b0}} : coef_shadow_coefs[tap*LQ_COEF_W+:LQ_COEF_W];
     end
   end
+
+  // adj is T_j + ceil(h1 * A) exactly when the gap below, at the scale of h1,
+  // is 0 to one LSB of h1 short of a whole z LSB
+  function automatic adj_exact(input [LQ_ADJ_W-1:0] adj, input [LQ_THR_W-1:0] thr_value,
+                               input [LQ_H1_W-1:0] h1, input integer amplitude);
+    integer gap;
+    begin
+      gap = ($signed(adj) - $signed(thr_value)) * (1 << LQ_H1_FRAC) - $signed(h1) * amplitude;
+      adj_exact = (gap >= 0) && (gap < (1 << LQ_H1_FRAC));
+    end
+  endfunction
 
   // ==========================================================================
   // Expected pending set and commit count
@@ -213,9 +225,9 @@ module lq_coef_formal (
       // Adjusted thresholds belong to the h1 and thresholds of their own set
       for (level = 0; level < LQ_LEVELS; level = level + 1) begin
         for (thr = 0; thr < LQ_THR_N; thr = thr + 1) begin
-          assert ($signed(coef_set[LQ_SET_ADJ_LSB+(level*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W]) ==
-                  $signed(coef_set[LQ_SET_THR_LSB+thr*LQ_THR_W+:LQ_THR_W]) +
-                  $signed(coef_set[LQ_SET_H1_LSB+:LQ_H1_W]) * (2 * level - 3));
+          assert (adj_exact(coef_set[LQ_SET_ADJ_LSB+(level*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W],
+                            coef_set[LQ_SET_THR_LSB+thr*LQ_THR_W+:LQ_THR_W],
+                            coef_set[LQ_SET_H1_LSB+:LQ_H1_W], 2 * level - 3));
         end
       end
 
@@ -226,9 +238,9 @@ module lq_coef_formal (
                  u_dut.g_h1.pending_h1} == expect_set);
         for (level = 0; level < LQ_LEVELS; level = level + 1) begin
           for (thr = 0; thr < LQ_THR_N; thr = thr + 1) begin
-            assert ($signed(u_dut.g_h1.pending_adj[(level*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W]) ==
-                    $signed(u_dut.coef_pending_thr[thr*LQ_THR_W+:LQ_THR_W]) +
-                    $signed(u_dut.g_h1.pending_h1) * (2 * level - 3));
+            assert (adj_exact(u_dut.g_h1.pending_adj[(level*LQ_THR_N+thr)*LQ_ADJ_W+:LQ_ADJ_W],
+                              u_dut.coef_pending_thr[thr*LQ_THR_W+:LQ_THR_W], u_dut.g_h1.pending_h1,
+                              2 * level - 3));
           end
         end
       end

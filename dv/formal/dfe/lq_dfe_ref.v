@@ -119,8 +119,9 @@ module lq_dfe_ref #(
   reg        [LQ_SYM_W-1:0] level;
   reg        [LQ_SYM_W-1:0] count;
   reg signed [LQ_ADJ_W-1:0] z;
-  reg signed [LQ_ADJ_W-1:0] h1;
-  reg signed [LQ_ADJ_W-1:0] z_pick;
+  reg signed [LQ_ADJ_W+LQ_H1_FRAC-1:0] h1;
+  reg signed [LQ_ADJ_W+LQ_H1_FRAC-1:0] z_pick;
+  reg signed [LQ_ADJ_W+LQ_H1_FRAC-1:0] scaled;
   reg signed [LQ_ADJ_W-1:0] adj;
   reg        [   DEC_W-1:0] prev_next;
   reg        [   DEC_W-1:0] dec_next;
@@ -148,9 +149,11 @@ module lq_dfe_ref #(
     end
   end
 
-  // Corrected sample z - h1 * A of every requested lane
+  // Corrected sample floor(z - h1 * A) of every requested lane, formed at the
+  // scale of h1 and shifted down
   always @* begin
     h1        = $signed(set_3[LQ_SET_H1_LSB+:LQ_H1_W]);
+    scaled    = {(LQ_ADJ_W + LQ_H1_FRAC) {1'b0}};
     yhat_next = {YHAT_W{1'b0}};
     for (k = 0; k < PICK_N; k = k + 1) begin
       for (m = 0; m < LANES; m = m + 1) begin
@@ -162,11 +165,12 @@ module lq_dfe_ref #(
         if (lane == m || lane == m + LANES) begin
           z_pick = $signed(z_3[m*LQ_Z_W+:LQ_Z_W]);
           case (prev_next[m*LQ_SYM_W+:LQ_SYM_W])
-            2'd0:    yhat_next[k*LQ_YHAT_W+:LQ_YHAT_W] = z_pick + 3 * h1;
-            2'd1:    yhat_next[k*LQ_YHAT_W+:LQ_YHAT_W] = z_pick + h1;
-            2'd2:    yhat_next[k*LQ_YHAT_W+:LQ_YHAT_W] = z_pick - h1;
-            default: yhat_next[k*LQ_YHAT_W+:LQ_YHAT_W] = z_pick - 3 * h1;
+            2'd0:    scaled = (z_pick <<< LQ_H1_FRAC) + 3 * h1;
+            2'd1:    scaled = (z_pick <<< LQ_H1_FRAC) + h1;
+            2'd2:    scaled = (z_pick <<< LQ_H1_FRAC) - h1;
+            default: scaled = (z_pick <<< LQ_H1_FRAC) - 3 * h1;
           endcase
+          yhat_next[k*LQ_YHAT_W+:LQ_YHAT_W] = scaled[LQ_YHAT_W+LQ_H1_FRAC-1:LQ_H1_FRAC];
         end
       end
     end
