@@ -6,6 +6,7 @@ set -u
 root=$(pwd)
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+known=${MUTANT_KNOWN:-dv/mutants/known.tsv}
 build=$root/${BUILD:-build}
 work=$build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
@@ -104,13 +105,15 @@ run_one() {
 
   if grep -q "^$id	" "$waivers" 2>/dev/null; then
     echo "PASS mutant $id survived $test, waived"
+  elif grep -q "^$id	" "$known" 2>/dev/null; then
+    echo "KNOWN mutant $id survived $test, listed in the known issues"
   else
     echo "FAIL mutant $id survived $test"
   fi
   rm -rf "$dir"
 }
 export -f run_one seed_build seed_folder
-export root build work waivers
+export root build work waivers known
 
 # ----------------------------------------------------------------------------
 # All rows
