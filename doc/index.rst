@@ -44,11 +44,13 @@ section "Parallel Equalizer Architecture".
 3. Release
 ==========
 
-This datasheet describes release 1.0. The release RTL passed the per-landing
-checks (lint, tests on both simulators, elaboration, proofs, mutants and
-coverage, and the 20-lane convergence, reduced-swing and toggle runs), and
-the convergence, reduced-swing, curve, toggle and synthesis targets at 160
-lanes and the layout with its netlist checks at 20 lanes were run on it
-(`Results <results.rst>`__). One target is missed, on the 2 km channel at
-10 dB below the nominal swing in ``lq_eq_dfe`` (`Known issues
-<known_issues.rst>`__, section 2).
+This datasheet describes version 1.1 (``VERSION`` minor 1), which follows
+release 1.0. It gives h1 of ``lq_eq_dfe`` two fractional bits, keeps the FFE
+tap after the main tap ungated in the adaptation commits of ``lq_eq_dfe``,
+and makes the PRBS checker skip a word that left the port while ``EN`` was
+0. The per-landing checks (lint, tests on both simulators, elaboration,
+proofs, mutants and coverage, and the 20-lane convergence, reduced-swing and
+toggle runs) pass on it, and every convergence and reduced-swing target at
+160 lanes is met (`Results <results.rst>`__). The checks that were not run
+again on it, and one surviving fault of the mutant table, are listed in
+`Known issues <known_issues.rst>`__.

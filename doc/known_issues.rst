@@ -5,33 +5,42 @@
 1. Checks not run
 =================
 
-Every check of a release has been run on the current RTL. ``make pnr``,
-``make synth``, ``make converge``, ``make swing``, ``make curve`` and
-``make toggles`` run outside the per-landing checks (`Results
-<results.rst>`__).
+The current RTL gives h1 of ``lq_eq_dfe`` two fractional bits and keeps tap
+P + 1 ungated in its adaptation commits. ``make curve`` and ``make
+channels`` have not been run on it, so their figures in `Results
+<results.rst>`__ are those of release 1.0. ``make pnr`` ran on the RTL
+before this change and the PRBS checker fix. ``make synth`` and the 160-lane
+unit benches and top-level tests of ``make test-full`` ran before the PRBS
+checker fix and its test ``monitor_prbs_enable_gap``. ``make toggles`` was run as its
+eight cases with the target's command line on benches built before the last
+PRBS checker change, which touches no counted unit. ``make pnr``, ``make
+synth``, ``make converge``, ``make swing``, ``make curve``, ``make toggles``
+and ``make test-full`` run outside the per-landing checks.
 
 2. Open failures
 ================
 
-The following table lists the tests and measured targets that fail on the
-current RTL. A failing test stays in the suite until the design is fixed.
+The following table lists the checks that fail on the current RTL. A
+failing check stays in its suite and is reported as a known failure, which
+does not fail the per-landing checks.
 
 ==========================  ======================================================
-Test or target              Failing case
+Check                       Failing case
 ==========================  ======================================================
-``swing``, 2 km at -10 dB,  SNR 17.40 dB against a limit of 17.79 dB, and SER
-``lq_eq_dfe``, 160 lanes    6.92e-4 against 4.16e-4. At the freeze h1 is 8 z LSB
-                            and the FFE tap after the main tap is gated at 0.
-                            The 20-lane run of the same case has h1 at 9 and
-                            passes. An h1 acquisition step of 5 passes this case
-                            (18.18 dB) but makes the 2 km and 3 km DFE runs of
-                            ``converge`` miss.
+``mutants``, row M72        The fault (the default of ``pick_z_f1`` in
+                            ``lq_dfe.v`` set to ones) survives ``mut_dfe``. The
+                            select loops cover every code of their selects, so the
+                            default is always overwritten and the fault is
+                            equivalent by reasoning. It is not waived, because
+                            the equalizer's two waivers are taken, and a proof of
+                            the whole DFE unit by eqy at 20 lanes did not end
+                            within 10 minutes.
 ==========================  ======================================================
 
-The reduced-swing miss follows two rounds of tuning of the reset values and
-remains open. Every run of ``converge`` and ``converge20``, the other seven
-runs of ``swing`` and the four runs of ``swing20`` meet the target (`Results
-<results.rst>`__, section 3).
+The reduced-swing miss of release 1.0 (``swing``, 2 km at -10 dB,
+``lq_eq_dfe`` at 160 lanes) is closed, with 17.94 dB against a limit of
+17.79 dB and an SER 1.85 times the serial SER (`Results <results.rst>`__,
+section 6.4). The margin is 0.15 dB.
 
 3. Limitations
 ==============
@@ -44,8 +53,6 @@ are left as they are in this release.
   the 2 km channel only. Below about 13 dB ``los`` stays 1 with the reset
   ``LOS_LEVEL`` and ``LOS_OFF``, and a calibration run made on a dark input
   seeds levels near 0 until the next bring-up.
-* At 10 dB below the nominal swing h1 is about 8 z LSB, so one LSB of h1 is
-  12 % of its value.
 * The timing detector is decision directed, so it pulls in only a few codes
   while the equalizer is unadapted, and the reset ``TIMING_BIAS`` (60 in
   ``lq_eq_ffe``, -75 in ``lq_eq_dfe``) makes that range uneven. On the b2b
@@ -71,13 +78,16 @@ are left as they are in this release.
 * At 20 lanes the selected windows of neighbouring adaptation lanes overlap,
   and synthesis merges most of the capture ring, so the reduced size
   understates the ring's share of the full-size block.
-* The proof of the synthesized netlist against the RTL does not look for
-  pulses on clock and clear nets, because the equivalence tool finds no
-  partner for a reset synchronizer output that drives clears. No tool
-  checks for such pulses between the RTL and the synthesized netlist. The
-  second proof, synthesized against routed netlist, keeps the rule, so the
-  layout adds none. Recovery and removal at the clear pins are timed by the
-  sign-off analysis of the layout at both corners.
+* The proof of the synthesized netlist against the RTL runs with the
+  equivalence tool's rule against pulses on clock and clear nets, but it
+  cuts the design at the two reset synchronizers and takes their outputs as
+  inputs free of pulses. Each output comes from a flip-flop through one
+  inverter in ``lq_reset_sync``, which no tool checks. The synchronizer is
+  proved on its own, register by register. Recovery and removal at the clear
+  pins are timed by the sign-off analysis of the layout at both corners.
+* ``timing_track_long`` is the longest top-level test. On a heavily loaded
+  machine it can reach its wall-clock limit of 600 s, which fails the run
+  without a finding.
 * That proof shows that the synthesized netlist can replace the RTL, with
   the RTL's registers without reset powering up as serves. The stricter
   proof that both agree after reset whatever those registers hold ended

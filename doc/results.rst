@@ -130,20 +130,22 @@ b2b      ``lq_eq_ffe``  ``converge``    18.40     18.60      1.39e-4    9.82e-5 
 2km      ``lq_eq_ffe``  ``converge``    18.32     18.61      1.71e-4    1.07e-4     1.59   9      65    pass
 3km      ``lq_eq_ffe``  ``converge``    18.54     18.78      1.28e-4    9.11e-5     1.40   7      65    pass
 b2b      ``lq_eq_dfe``  ``converge``    18.48     18.59      1.23e-4    9.78e-5     1.26   12     62    pass
-500m     ``lq_eq_dfe``  ``converge``    18.53     18.73      1.17e-4    8.27e-5     1.42   11     61    pass
-2km      ``lq_eq_dfe``  ``converge``    18.52     18.72      1.40e-4    9.99e-5     1.40   11     62    pass
-3km      ``lq_eq_dfe``  ``converge``    18.85     19.12      1.62e-4    1.05e-4     1.53   9      62    pass
+500m     ``lq_eq_dfe``  ``converge``    18.55     18.73      1.13e-4    8.27e-5     1.37   11     61    pass
+2km      ``lq_eq_dfe``  ``converge``    18.58     18.72      1.31e-4    9.99e-5     1.31   10     62    pass
+3km      ``lq_eq_dfe``  ``converge``    18.83     19.12      1.55e-4    1.05e-4     1.47   9      62    pass
 b2b      ``lq_eq_ffe``  ``converge20``  18.37     18.60      1.54e-4    9.82e-5     1.57   11     66    pass
 500m     ``lq_eq_ffe``  ``converge20``  18.47     18.73      1.43e-4    8.66e-5     1.65   11     66    pass
 2km      ``lq_eq_ffe``  ``converge20``  18.34     18.61      1.79e-4    1.07e-4     1.67   9      66    pass
 3km      ``lq_eq_ffe``  ``converge20``  18.61     18.78      1.29e-4    9.11e-5     1.41   7      65    pass
-b2b      ``lq_eq_dfe``  ``converge20``  18.44     18.59      1.41e-4    9.78e-5     1.44   12     62    pass
-500m     ``lq_eq_dfe``  ``converge20``  18.55     18.73      1.17e-4    8.27e-5     1.41   12     61    pass
-2km      ``lq_eq_dfe``  ``converge20``  18.54     18.72      1.30e-4    9.99e-5     1.30   11     62    pass
-3km      ``lq_eq_dfe``  ``converge20``  18.79     19.12      1.47e-4    1.05e-4     1.39   10     62    pass
+b2b      ``lq_eq_dfe``  ``converge20``  18.44     18.59      1.39e-4    9.78e-5     1.42   12     62    pass
+500m     ``lq_eq_dfe``  ``converge20``  18.53     18.73      1.19e-4    8.27e-5     1.44   12     61    pass
+2km      ``lq_eq_dfe``  ``converge20``  18.55     18.72      1.33e-4    9.99e-5     1.34   11     62    pass
+3km      ``lq_eq_dfe``  ``converge20``  18.83     19.12      1.39e-4    1.05e-4     1.31   9      62    pass
 =======  =============  ==============  ========  =========  =========  ==========  =====  =====  ====  ======
 
-Every run meets the target at both sizes. The closest run at 160 lanes is
+Every run meets the target at both sizes. The FFE runs repeat the figures of
+release 1.0, because the change of h1 and of the gating of c(P+1) touches
+only ``lq_eq_dfe``. The closest run at 160 lanes is
 the 2 km FFE, 0.21 dB above the SNR limit with an SER ratio of 1.59. The FFE
 locks at code 65 or 66 and the DFE at 61 or 62, as the reset
 ``TIMING_BIAS`` of each top places them (section 6.1). At 160 lanes the set
@@ -182,22 +184,21 @@ offsets  ``lq_eq_ffe``  ``swing``    18.25     18.61      1.95e-4    1.07e-4    
 0 dB     ``lq_eq_ffe``  ``swing``    18.29     18.55      1.82e-4    1.25e-4     1.45   9      65    pass
 -6 dB    ``lq_eq_ffe``  ``swing``    18.17     18.39      2.53e-4    1.63e-4     1.55   9      66    pass
 -10 dB   ``lq_eq_ffe``  ``swing``    17.87     18.10      3.66e-4    2.44e-4     1.50   9      66    pass
-offsets  ``lq_eq_dfe``  ``swing``    18.54     18.72      1.43e-4    9.99e-5     1.43   10     62    pass
-0 dB     ``lq_eq_dfe``  ``swing``    18.30     18.67      2.12e-4    1.24e-4     1.71   9      62    pass
--6 dB    ``lq_eq_dfe``  ``swing``    18.18     18.54      2.64e-4    1.37e-4     1.92   9      62    pass
--10 dB   ``lq_eq_dfe``  ``swing``    17.40     18.29      6.92e-4    2.08e-4     3.33   12     62    FAIL
+offsets  ``lq_eq_dfe``  ``swing``    18.55     18.72      1.41e-4    9.99e-5     1.41   10     62    pass
+0 dB     ``lq_eq_dfe``  ``swing``    18.37     18.67      1.90e-4    1.24e-4     1.53   9      62    pass
+-6 dB    ``lq_eq_dfe``  ``swing``    18.33     18.54      2.30e-4    1.37e-4     1.68   10     62    pass
+-10 dB   ``lq_eq_dfe``  ``swing``    17.94     18.29      3.84e-4    2.08e-4     1.85   11     62    pass
 -6 dB    ``lq_eq_ffe``  ``swing20``  18.19     18.39      2.26e-4    1.63e-4     1.39   9      65    pass
 -10 dB   ``lq_eq_ffe``  ``swing20``  17.95     18.10      3.11e-4    2.44e-4     1.28   9      65    pass
--6 dB    ``lq_eq_dfe``  ``swing20``  18.41     18.54      1.79e-4    1.37e-4     1.30   12     62    pass
--10 dB   ``lq_eq_dfe``  ``swing20``  18.17     18.29      2.70e-4    2.08e-4     1.30   12     61    pass
+-6 dB    ``lq_eq_dfe``  ``swing20``  18.43     18.54      1.88e-4    1.37e-4     1.37   11     62    pass
+-10 dB   ``lq_eq_dfe``  ``swing20``  18.18     18.29      2.72e-4    2.08e-4     1.31   11     61    pass
 =======  =============  ===========  ========  =========  =========  ==========  =====  =====  ====  ======
 
 Both offset runs ended with every trim equal to the offset of its sub-ADC,
 except sub-ADC 3 (offset -1 LSB), whose trim stayed at 0 because its block
-mean lay inside the dead band of 3/4 LSB. Every case meets the target except
-the DFE at -10 dB and 160 lanes, which reaches 17.40 dB against a limit of
-17.79 dB with an SER 3.33 times the serial SER (section 6.4). The same case
-passes at 20 lanes. On the unquantized samples the serial equalizer gives
+mean lay inside the dead band of 3/4 LSB. Every case meets the target. The
+closest is the DFE at -10 dB and 160 lanes, 0.15 dB above the SNR limit with
+an SER ratio of 1.85 (section 6.4). On the unquantized samples the serial equalizer gives
 18.60 dB (FFE) and 18.71 to 18.72 dB (DFE) at every swing, so the ADC
 resolution costs the reference 0.5 dB and 0.4 dB at -10 dB.
 
@@ -329,10 +330,11 @@ from the start to the end of the replay.
 
 The following table gives the toggles per symbol of ``toggles`` (LANES = 160)
 and ``toggles20`` (LANES = 20), and the ratio of each tracking case to
-acquisition. The runs count 8,113 flip-flop bits in ``lq_eq_ffe`` and 11,325
-in ``lq_eq_dfe`` at 160 lanes, and 4,755 and 7,958 at 20 lanes. In every
-run the number of gated taps was the same at the start and the end of the
-replay.
+acquisition. The runs count 8,115 flip-flop bits in ``lq_eq_ffe`` and 11,327
+in ``lq_eq_dfe`` at 160 lanes. The ``toggles20`` rows are those of release
+1.0, which counted 4,755 and 7,958 bits at 20 lanes. On the current RTL
+``make toggles20`` gave ratios of 0.178 to 0.183, and every case passed. In every run the number of gated taps was the
+same at the start and the end of the replay.
 
 =======  =============  =============  ===========  ========  =====  =====  ==========  =====  ======
 Channel  Variant        Target         Acquisition  Tracking  Gated  Ratio  Four gated  Ratio  Result
@@ -341,10 +343,10 @@ b2b      ``lq_eq_ffe``  ``toggles``    9.995        5.388     11     0.539  5.39
 500m     ``lq_eq_ffe``  ``toggles``    9.994        5.388     10     0.539  5.391       0.539  pass
 2km      ``lq_eq_ffe``  ``toggles``    9.992        5.389     9      0.539  5.391       0.540  pass
 3km      ``lq_eq_ffe``  ``toggles``    9.974        5.384     7      0.540  5.386       0.540  pass
-b2b      ``lq_eq_dfe``  ``toggles``    10.121       5.389     12     0.532  5.394       0.533  pass
-500m     ``lq_eq_dfe``  ``toggles``    10.128       5.391     11     0.532  5.393       0.532  pass
-2km      ``lq_eq_dfe``  ``toggles``    10.116       5.395     11     0.533  5.394       0.533  pass
-3km      ``lq_eq_dfe``  ``toggles``    10.088       5.386     9      0.534  5.391       0.534  pass
+b2b      ``lq_eq_dfe``  ``toggles``    10.119       5.389     12     0.533  5.394       0.533  pass
+500m     ``lq_eq_dfe``  ``toggles``    10.129       5.391     11     0.532  5.394       0.533  pass
+2km      ``lq_eq_dfe``  ``toggles``    10.115       5.393     10     0.533  5.395       0.533  pass
+3km      ``lq_eq_dfe``  ``toggles``    10.092       5.389     9      0.534  5.392       0.534  pass
 b2b      ``lq_eq_ffe``  ``toggles20``  44.504       8.071     11     0.181  8.100       0.182  pass
 500m     ``lq_eq_ffe``  ``toggles20``  44.528       8.098     11     0.182  8.131       0.183  pass
 2km      ``lq_eq_ffe``  ``toggles20``  44.382       8.091     9      0.182  8.118       0.183  pass
@@ -430,33 +432,42 @@ and 253 z LSB within the first 1,200 words of the FFE step.
 6.4 DFE at small swing
 ----------------------
 
-h1 is held in z LSB per unit symbol, so at -10 dB its value on the 2 km
-channel is about 8, and one LSB is about 12 % of it. The following table
-gives the first post-cursor terms at the freeze of the -10 dB DFE runs, whose
-limit is 17.79 dB, where c(P+1) is the FFE tap after the main tap. The runs
+At -10 dB h1 is about 8 z LSB on the 2 km channel. In release 1.0 h1 was
+held in whole z LSB, so one step was about 12 % of its value, and tracking
+could gate c(P+1), the FFE tap after the main tap. h1 now has two fractional
+bits, and adaptation commits of ``lq_eq_dfe`` no longer gate c(P+1). The
+following table gives the first post-cursor terms at the freeze of the
+-10 dB DFE runs, whose SNR limit is 17.79 dB and SER limit 4.16e-4. The rows
+with a release 1.0 setting were measured before the change, and those runs
 other than ``swing`` and ``swing20`` wrote the values in the Settings column
 before the cold start.
 
-==============  =====  ============================================  ==  ======  =====  ========  ======
-Target          LANES  Settings                                      h1  c(P+1)  Gated  Block dB  Result
-==============  =====  ============================================  ==  ======  =====  ========  ======
-``swing``       160    reset values                                  8   0       12     17.40     FAIL
-``swing20``     20     reset values                                  9   0       12     18.17     pass
-``swing`` case  160    ``TIMING_BIAS`` -50                           7   0       12     17.08     FAIL
-``swing`` case  160    ``TIMING_BIAS`` -50, ``STEP_ACQ`` ``0x8862``  7   -2      10     17.49     FAIL
-``swing`` case  160    ``TIMING_BIAS`` -50, ``STEP_ACQ`` ``0x8852``  8   -3      9      18.18     pass
-==============  =====  ============================================  ==  ======  =====  ========  ======
+==============  =====  =============================================  =====  ======  =====  ========  =========  ======
+Target          LANES  Settings                                       h1     c(P+1)  Gated  Block dB  Block SER  Result
+==============  =====  =============================================  =====  ======  =====  ========  =========  ======
+``swing``       160    reset values                                   8.50   -1      11     17.94     3.84e-4    pass
+``swing20``     20     reset values                                   9.25   0       11     18.18     2.72e-4    pass
+``swing`` case  160    three fractional bits in h1                    8.38   -1      11     17.94     3.83e-4    pass
+``swing`` case  160    c(P+1) gated as in release 1.0                 8.50   0       12     17.82     4.39e-4    FAIL
+``swing``       160    release 1.0                                    8      0       12     17.40     6.92e-4    FAIL
+``swing20``     20     release 1.0                                    9      0       12     18.17     2.70e-4    pass
+``swing`` case  160    release 1.0, ``TIMING_BIAS`` -50               7      0       12     17.08                FAIL
+``swing`` case  160    release 1.0, ``TIMING_BIAS`` -50, ``0x8862``   7      -2      10     17.49                FAIL
+``swing`` case  160    release 1.0, ``TIMING_BIAS`` -50, ``0x8852``   8      -3      9      18.18                pass
+==============  =====  =============================================  =====  ======  =====  ========  =========  ======
 
-The runs that pass end with h1 at 9, or at 8 with c(P+1) at -3, and those
-that miss end with h1 at 7 or 8 and c(P+1) at 0 or -2. At 160 lanes TRACK
-starts 499 words before the freeze and updates on one word in 64, so h1 has
-little time to take over the share of a tap that tracking gates, while at
-20 lanes it has most of the budget. An h1 step of 5 let c(P+1) keep part of
-the first post-cursor at nominal swing as well (-8 to -14 against -3 or -4,
-with h1 lower by 4 to 5), and at a bias of -50 the 2 km and 3 km DFE
-convergence runs at 160 lanes then missed (18.23 dB with an SER ratio of
-2.21, and 18.46 dB against a limit of 18.62 dB). The reset value therefore
-keeps the h1 step at 7.
+The values 0x8862 and 0x8852 are written to ``STEP_ACQ``. The fractional
+bits raise the SNR above the limit, and keeping c(P+1) brings the SER ratio
+from 2.11 to 1.85. A third fractional bit changes neither, so h1 keeps two.
+In release 1.0 the runs that passed ended with h1 at 9, or at 8 with c(P+1)
+at -3. At 160 lanes TRACK starts 499 words before the freeze and updates on
+one word in 64, so h1 has little time to take over the share of a tap that
+tracking gates, while at 20 lanes it has most of the budget. An h1 step of 5
+let c(P+1) keep part of the first post-cursor at nominal swing as well (-8
+to -14 against -3 or -4, with h1 lower by 4 to 5), and at a bias of -50 the
+2 km and 3 km DFE convergence runs at 160 lanes then missed (18.23 dB with
+an SER ratio of 2.21, and 18.46 dB against a limit of 18.62 dB). The reset
+value therefore keeps the h1 step at 7.
 
 7. Layout at reduced size
 =========================
@@ -484,22 +495,26 @@ and the fast corner (BC, ASAP7 FF libraries).
 
 A layout passes when every net is routed, the router reports no DRC
 violation and no setup or hold slack is negative at either corner. The
-following table gives the results of ``make pnr``. Slacks are in ps. Cells
-are logic cells, without fill and tap cells.
+following table gives the results of ``make pnr`` on the RTL before the h1
+change and the PRBS checker fix, with the flow that cuts the first
+equivalence step at the reset synchronizers. Slacks are in ps. Cells are
+logic cells, without fill and tap cells, and the cells after synthesis leave
+out the two reset synchronizers, which are synthesized alone.
 
 =========================  ===============  ===============
 Figure                     ``lq_eq_ffe``    ``lq_eq_dfe``
 =========================  ===============  ===============
-Cells after synthesis      88,371           99,427
-Registers                  7,712            9,768
-Cells after routing        102,077          113,874
-Cell area (um2)            14,002.3         15,705.8
-Setup slack, WC            111.5            137.6
-Hold slack, WC             48.6             52.1
-Setup slack, BC            864.7            853.2
-Hold slack, BC             11.6             12.8
+Cells after synthesis      87,549           99,236
+Registers                  7,732            9,764
+Cells after routing        101,388          114,977
+Cell area (um2)            14,061.5         15,713.6
+Setup slack, WC            352.1            154.5
+Hold slack, WC             49.4             50.2
+Setup slack, BC            928.5            862.8
+Hold slack, BC             10.4             12.0
 Router DRC violations      0                0
 Unrouted nets              0                0
+Synchronizer alone         proved           proved
 RTL to synthesized         proved           proved
 Synthesized to routed      proved           proved
 Netlist reset from X       pass             pass
@@ -507,17 +522,17 @@ Netlist test               pass             pass
 =========================  ===============  ===============
 
 The routed netlist is checked against the RTL in two steps by the
-equivalence tool. The first proves that the synthesized netlist can replace
-the RTL. After a reset held for eight clocks, every run of the netlist, from
-any power-up state, gives the outputs that the RTL gives from some power-up
-state of its registers without reset. Registers are free to be merged or
-removed, and the netlist must agree whatever value an x of the RTL
-reference holds. The second proves the routed netlist equal to the
-synthesized one register by register. The first step does not look for
-pulses on clock and clear nets, and no other check does so between the RTL
-and the synthesized netlist (`Known issues <known_issues.rst>`__, section
-3). The second step keeps that rule. Both steps take about a minute for each
-variant.
+equivalence tool, both with its rule against pulses on clock and clear nets.
+The first proves that the synthesized netlist can replace the RTL. After a
+reset held for eight clocks, every run of the netlist, from any power-up
+state, gives the outputs that the RTL gives from some power-up state of its
+registers without reset. Registers are free to be merged or removed, and the
+netlist must agree whatever value an x of the RTL reference holds. This step
+cuts both designs at the two reset synchronizers, whose outputs it takes as
+free inputs, and the synchronizer is proved on its own register by register
+(`Known issues <known_issues.rst>`__, section 3). The second proves the
+routed netlist equal to the synthesized one register by register. The first
+step takes about four minutes for each variant at 20 lanes.
 
 The netlist test is ``traffic_random`` of the top-level harness, run on the
 synthesized netlist against the model. In the reset test every flop starts
@@ -535,10 +550,15 @@ synthesis estimates, because the full-size block is not laid out.
 =============  =========  =========  ===========  ==============
 Variant        Cells      Registers  Area (um2)   Setup slack
 =============  =========  =========  ===========  ==============
-``lq_eq_ffe``  433,245    16,303     63,290.4     35 ps
-``lq_eq_dfe``  491,766    24,204     71,334.2     33 ps
+``lq_eq_ffe``  432,800    16,303     63,265.4     41 ps
+``lq_eq_dfe``  491,277    24,267     71,361.0     29 ps
 =============  =========  =========  ===========  ==============
 
+Against release 1.0, whose h1 had no fractional bits and whose tracking
+could gate c(P+1), ``lq_eq_dfe`` has 489 fewer cells, 63 more registers and
+27 um2 more area, and its estimated slack went from 33 ps to 29 ps.
+
 Synthesis spends the clock's spare time on area, so the small margin does not
-mark a slow path. The latest path runs in ``lq_ffe`` from the registered
-operand copies (``ffe_copy_one_i2``, ``ffe_copy_enable_i2``) to ``ffe_z_f1``.
+mark a slow path. In ``lq_eq_ffe`` the latest path runs from the input
+samples (``ing_data_i2``) to ``ffe_z_f1``, and in ``lq_eq_dfe`` it runs from ``paddr`` to the amplitude
+accumulator of the calibration (``ampl_acc``), away from the DFE.

@@ -171,18 +171,22 @@ removed by synthesis before the proof.
 
 The DFE proof (``dv/formal/dfe``) shows at 8 lanes that the
 decisions and the corrected samples of ``lq_dfe`` equal the serial decision
-recursion carried across words. The inputs are free: z values, adjusted
-thresholds and h1 change on every word, with arbitrary valid gaps and reset.
+recursion carried across words, with each corrected sample formed as
+floor(z - h1 x A) at the scale of h1 and shifted down. The inputs are
+free: z values, adjusted thresholds and h1 change on every word, with
+arbitrary valid gaps and reset.
 It is an unbounded proof by k-induction of depth 6, run at 8 and at 20 lanes,
 and a cover task of 16 cycles shows a carry of 3, a carry across a valid gap
 and a carry after a reset under traffic.
 
-The coefficient proof (``dv/formal/coef``) shows for ``lq_coef`` with free inputs
-that every accepted commit is counted once, that an applied set equals the
-shadow set evaluated at its acceptance by an independent gate evaluation,
-that the active set changes only on a load and then to the announced next
-set, that the tag is the commit count modulo 4, and that every adjusted
-threshold belongs to its own set. It is an unbounded proof by k-induction of
+The coefficient proof (``dv/formal/coef``) shows for ``lq_coef`` with free
+inputs that every accepted commit is counted once, that an applied set equals
+the shadow set evaluated at its acceptance by an independent gate evaluation
+(which keeps tap P + 1 ungated in adaptation commits), that the active set
+changes only on a load and then to the announced next set, that the tag is
+the commit count modulo 4, and that every adjusted threshold is
+T_j + ceil(h1 x A) of its own set. The last is checked as the smallest whole
+z LSB at or above the exact sum. It is an unbounded proof by k-induction of
 depth 4 with lemmas on the pending set, and a cover task of 12 cycles shows
 an adaptation commit accepted in the cycle a pending one is applied and one
 dropped while a commit is pending.
@@ -420,6 +424,8 @@ Test                                 Variant   Covers
                                                burst, ``PRBS_CLEAR``, ``PRBS_ERR_HI``,
                                                ``PRBS_ERR``, disable
 ``monitor_prbs_gaps``                both      PRBS31 line errors on a gapped stream
+``monitor_prbs_enable_gap``          both      ``PRBS_CTRL.EN`` at 0 for two cycles around words in
+                                               flight, lock after the skipped word
 ``monitor_errpow_hist``              both      error power, counts, histogram and ``MON_COUNT`` per
                                                window, disable, shortened window
 ``seq_bringup_*``                    both      bring-up with the loop closed on each channel,
@@ -629,8 +635,8 @@ table.
 Variant        Lines                  Branches               Cover points
 =============  =====================  =====================  ============
 ``lq_eq_ffe``  99.9 % (1071 of 1072)  98.9 % (557 of 563)    40 of 40
-``lq_eq_dfe``  99.9 % (1179 of 1180)  99.0 % (595 of 601)    41 of 41
-both merged    99.9 % (1222 of 1223)  99.0 % (618 of 624)    41 of 41
+``lq_eq_dfe``  99.9 % (1181 of 1182)  99.0 % (595 of 601)    41 of 41
+both merged    99.9 % (1224 of 1225)  99.0 % (618 of 624)    41 of 41
 =============  =====================  =====================  ============
 
 The lines and branches left are the top values of ``SAT_COUNT``, of the
@@ -638,9 +644,9 @@ PRBS error count and of the gate period count (2^16 gated commits), and both
 clips of the timing integral. No test runs long enough to reach them, and
 they are not excluded.
 
-The mutant table holds 35 one-line faults, 19 in control logic and 16 in the
-datapath. Two draws with ``shuf`` added 40 rows, and five rows left the
-table because design changes removed their lines. A row gives the line it
+The mutant table holds 36 one-line faults of the equalizer, 21 in control
+logic and 15 in the datapath. Three draws with ``shuf`` added 43 rows, and
+seven rows left the table because design changes removed their lines. A row gives the line it
 was drawn on with its old and new text. The fault is applied to that line
 while it holds the old text, and otherwise to the one line of the file that
 does. A surviving fault is either killed by a new test or shown to be
@@ -654,9 +660,9 @@ Catching test                               Faults  Killed  Waived
 Top-level tests, both variants at 20 lanes  22      21      1 (M40)
 Top-level tests, ``lq_eq_ffe`` at 20 lanes  2       2       0
 FFE unit testbench                          3       3       0
-DFE unit testbench                          6       6       0
+DFE unit testbench                          7       6       0
 Adaptation unit testbench                   2       1       1 (M35)
-All                                         35      33      2
+All                                         36      33      2
 ==========================================  ======  ======  ========
 
 Both waived faults are equivalent. M35 changes the default value of the ring
@@ -664,7 +670,11 @@ read multiplexer, which a slot index of a word in flight never selects,
 because the write slot counts modulo the number of slots. M40 changes the
 step length in the default branch of the sequencer, which serves IDLE, TRACK
 and step codes that the state never takes, and in none of them does a step
-end.
+end. M72, drawn over the DFE after the h1 change, sets the default of the
+adaptation and monitor pick to ones. Every select code is covered by the
+pick's loops, so the default is always overwritten and the fault is
+equivalent by reasoning too, but it is not waived and is reported as a known
+survivor (`Known issues <known_issues.rst>`__, section 2).
 
 9. Netlist checks
 =================
@@ -679,10 +689,14 @@ Check                      Pass criterion
 Layout                     every net routed, no router DRC violation, no negative setup
                            or hold slack at the WC and BC corners
                            (``syn/pnr/pnr_check.py`` on the flow's reports)
+Reset synchronizer         equivalence tool, ``lq_reset_sync`` against its RTL,
+                           register by register, with its rule against pulses on
+                           clock and clear nets
 RTL to synthesized         equivalence tool, the synthesized netlist can replace the
                            RTL reference from a reset of eight clocks (registers
-                           free, RTL registers without reset powering up as serves),
-                           guided by the synthesis stages
+                           free, RTL registers without reset in whatever power-up
+                           state serves), guided by the synthesis stages, both cut
+                           at the reset synchronizers, with the same rule
 Synthesized to routed      equivalence tool, register by register, with its rule
                            against pulses on clock and clear nets
 Reset from X               ``syn/lq_gate_reset_tb.v`` on the synthesized netlist in the
@@ -692,8 +706,8 @@ Netlist test               ``traffic_random`` of the top-level harness on the
                            synthesized netlist in the second simulator, against the model
 =========================  ==============================================================
 
-The first equivalence step runs with the tool's rule against pulses on
-clock and clear nets turned off, because the tool finds no partner for a
-reset synchronizer output that drives clears. No check looks for such pulses
-between the RTL and the synthesized netlist (`Known issues
-<known_issues.rst>`__, section 3). The second step keeps the rule.
+Every equivalence step runs with the tool's rule against pulses on clock
+and clear nets. The tool finds no partner of its own for a reset
+synchronizer output that drives clears when registers are free, so the
+first step cuts both designs at the synchronizers and takes their outputs as
+inputs free of pulses (`Known issues <known_issues.rst>`__, section 3).

@@ -63,3 +63,9 @@ are left as they are.
   reference, and the 8-lane tests not with a PRBS31 reference either.
 * The fold checker sees half-block matrices, not branch metrics, so tie order
   inside the tree is checked by the tree proof and the span tree bench only.
+* Sizes outside the list of the size check, such as BLOCK 2 or ADAPT_LANES 0,
+  stop elaboration through other errors (a zero replication, a non-constant
+  expression) and not through the size check's own message.
+* ``adapt_saturation`` expects the references to reach the rails within its
+  words, which holds for the tested sizes. With one adaptation lane (32
+  lanes, BLOCK 32) it fails its own check, with no difference from the model.

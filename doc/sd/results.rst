@@ -73,7 +73,9 @@ compared with the model on continuous and gapped streams.
 
 ``make synth SYNTH_TOPS=lq_sd`` synthesizes the block at 320 lanes with the
 ASAP7 RVT slow-corner libraries and a clock of 3.012 ns. The results are
-given in the following table.
+given in the following table. They, and the 320-lane detection runs of
+section 1, were measured before the PRBS checker fix and the rewrite of the
+pick function and the monitor's sum tree, which change no decision.
 
 =======================  ====================================================
 Quantity                 Value
@@ -105,9 +107,10 @@ Elaboration, 320 and 32 lanes          ``make elab``         no latch, loop, und
 Model self-check                       ``make test``         632 passed, 0 failed
 Span tree bench, 32 and 8 lanes        ``make test``         16 passed, 0 failed
 Serial detector check                  ``make test``         10 passed, 0 failed
-Top-level tests, seeds 1 and 2         ``make test``         172 passed, 0 failed (27 per seed
-                                                             at 40, 32 and 8 lanes, 5 at 320)
-Second simulator, 8 and 32 lanes       ``make test``         27 and 27 passed, 0 failed
+Top-level tests, seeds 1 and 2         ``make test``         326 passed, 0 failed (54 or 55 per
+                                                             seed at 40, 32 and 8 lanes)
+Top-level tests at 320 lanes           ``make test-full``    10 passed, 0 failed (5 per seed)
+Second simulator, 8 and 32 lanes       ``make test``         55 and 54 passed, 0 failed
 Proofs, 8 lanes                        ``make formal``       ``tree``, ``tag``, ``fold`` and
                                                              ``fold_path`` pass, ``fold_serial``
                                                              times out (known)

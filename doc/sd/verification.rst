@@ -119,6 +119,19 @@ half-block, the error power of each rotation and a PRBS31 reference checker in
 which each inverted bit counts three times. ``make test-alt`` runs the sd8 and
 sd32 tests in the second simulator.
 
+A further 29 tests (``probe_*``, in ``lq_sd_tests_probe.cpp``) were written
+from this document set and the ports of the top alone, without the RTL. They
+place register writes and reads cycle by cycle around the point where each
+takes effect (``PRECODE``, ``ADAPT``, ``COMMIT_INTVL``, ``ERR_WINDOW``,
+commits and reads), run both resets against words in flight and accesses at
+their edges, drive metrics near the top of their widths, sweep the PRBS lock
+threshold and ``PRBS_CTRL.EN`` around words in flight, and mix every kind of
+control at random under traffic (``probe_storm``). Their expected values come
+from the model and from the interface text. Two of them found that the PRBS
+checker restarted its run when a word that left the port with ``EN`` at 0
+reached it, which the interface does not allow (`Interface
+<interface.rst>`__, section 7.2), and the checker was corrected.
+
 4. Unit bench and proofs
 ========================
 
