@@ -37,15 +37,19 @@ itself from a cold start and then drops to a low-activity tracking mode.
              +-----------------------------------------------------------------+
 ```
 
-### Release 1.0
+### Version 1.1
 
-This is release 1.0 of both variants. For it, `.ci/run` (lint, test, elab,
-formal, mutants, coverage, converge20, swing20 and toggles20) passed on the
-release RTL, and `make converge`, `swing`, `curve`, `toggles` and `synth` at
-160 lanes and `make pnr` at 20 lanes were run on it, with the results below.
-One measured target is missed and listed: `lq_eq_dfe` on the 2 km channel at
-10 dB below the nominal swing reaches 17.40 dB against a limit of 17.79 dB
-(`make swing`). No known issue corrupts data or hangs the block.
+This is version 1.1 of both variants (`VERSION` minor 1), which follows
+release 1.0. h1 of `lq_eq_dfe` has two fractional bits (an 11-bit field in 1/4
+z LSB), and the adaptation commits of `lq_eq_dfe` no longer gate the FFE tap
+after the main tap, which closes the reduced-swing miss of release 1.0. The
+PRBS checker now skips a word that left the port while `EN` was 0, as the
+interface states. `.ci/run` passed on this RTL. `make converge`, `swing`,
+`toggles`, `synth` and the 160-lane tests were run on the RTL before the PRBS
+checker fix, which reaches neither the datapath nor the adaptation, and `make
+pnr` at 20 lanes before the h1 change as well. `make curve` and `make
+channels` were not run again. The results are below. No known issue corrupts
+data or hangs the block.
 
 ### Features
 
@@ -131,7 +135,9 @@ flow is described in [tools/README.rst](tools/README.rst).
 ```
 make lint         # Verilator -Wall and slang: equalizer at 160 and 20 lanes,
                   # lq_sd at 320, 32 and 8 lanes, and lq_sd's size check
-make test         # unit benches, models' self-checks and top-level tests of both blocks
+make test         # unit benches, models' self-checks and top-level tests of both blocks,
+                  # reduced sizes
+make test-full    # unit benches and top-level tests at the shipped sizes
 make elab         # elaboration by synthesis: latches, loops, undriven nets
 make formal       # proofs of both blocks
 make mutants      # deliberate one-line RTL faults, each against its test
@@ -157,10 +163,11 @@ Every build goes into `build/`. Each test program ends with a line
 `make lint test elab formal mutants coverage sd_coverage converge20 swing20
 toggles20 sd_detect32` and sums the results. A known failure, listed in the
 datasheet's known issues, is printed as `KNOWN` and counted neither as passed
-nor as failed. `converge`, `swing`, `curve`, `toggles`, `sd_detect` and
-`synth` run outside it at the shipped sizes of 160 and 320 lanes, and `pnr`
-runs outside it at 20 lanes, the reduced size at which both equalizer
-variants are laid out whole.
+nor as failed. `make test` runs the equalizer at 20 lanes (the DFE unit
+bench also at 8) and lq_sd at 32, 8 and 40 lanes. `test-full`, `converge`,
+`swing`, `curve`, `toggles`, `sd_detect` and `synth` run outside it at the
+shipped sizes of 160 and 320 lanes, and `pnr` runs outside it at 20 lanes,
+the reduced size at which both equalizer variants are laid out whole.
 
 ## Documents
 
@@ -180,31 +187,32 @@ make target that measured it and the lane count.
 | Result                                                | Target                      | Value                                                              |
 |-------------------------------------------------------|-----------------------------|--------------------------------------------------------------------|
 | Lint, both variants at 160 and 20 lanes               | `make lint`                 | clean (Verilator `-Wall`, slang as Verilog-2005)                   |
-| Top-level tests, 160 and 20 lanes, seeds 1 and 2      | `make test`                 | 561 passed, 0 failed, model self-check included                    |
-| Top-level tests in the second simulator, 20 lanes     | `make test`                 | 79 and 81 passed, 0 failed                                         |
-| FFE, DFE and adaptation unit testbenches              | `make test`                 | all pass at 160 and 20 lanes (DFE also at 8)                       |
+| Top-level tests, 20 lanes, seeds 1 and 2              | `make test`                 | 325 passed, 0 failed, model self-check included                    |
+| Top-level tests, 160 lanes, seeds 1 and 2             | `make test-full`            | 236 passed, 0 failed (59 and 61 per seed), run before the PRBS fix and its test |
+| Top-level tests in the second simulator, 20 lanes     | `make test`                 | 80 and 82 passed, 0 failed                                         |
+| FFE, DFE and adaptation unit testbenches              | `make test`                 | all pass at 20 lanes (DFE also at 8); at 160 lanes before the PRBS fix |
 | Latency `lq_eq_ffe` with P-symbol tail (limit 10)     | `make test`                 | 6 cycles (5 per word on gapped streams)                            |
 | Latency `lq_eq_dfe` with P-symbol tail (limit 16)     | `make test`                 | 9 cycles (8 per word on gapped streams)                            |
 | Proofs at 8 and 20 lanes                              | `make formal`               | 19 of 19 tasks pass (DFE prefix, commits and tags, adaptation tokens and commits, sequencer bound and restart, APB) |
 | Elaboration: latches, loops, undriven nets            | `make elab`                 | none, both variants at 160 and 20 lanes                            |
-| One-line RTL faults caught by their tests             | `make mutants`              | 33 of 35 killed, 2 waived as equivalent                            |
+| One-line RTL faults caught by their tests             | `make mutants`              | 33 of 36 killed, 2 waived as equivalent, M72 survives (known)      |
 | Line and branch coverage of the RTL, 20 lanes         | `make coverage`             | `lq_eq_ffe` 99.9 % and 98.9 %, `lq_eq_dfe` 99.9 % and 99.0 % (limit 90 %), 41 of 41 cover points |
 | Convergence from reset values within 2^21 symbols     | `make converge`             | 8 of 8 runs meet the target at 160 lanes                           |
 | Convergence from reset values, 20 lanes               | `make converge20`           | 8 of 8                                                             |
-| 2 km with offsets and at 0, -6 and -10 dB swing       | `make swing`                | 7 of 8 at 160 lanes, `lq_eq_dfe` misses at -10 dB                  |
+| 2 km with offsets and at 0, -6 and -10 dB swing       | `make swing`                | 8 of 8 at 160 lanes, `lq_eq_dfe` at -10 dB 17.94 dB (limit 17.79)  |
 | -6 and -10 dB swing, 20 lanes                         | `make swing20`              | 4 of 4                                                             |
 | Tracking toggles against acquisition (limit 60 %)     | `make toggles`              | 53.2 % to 54.0 % at 160 lanes, every channel and four gated taps   |
-| Tracking toggles against acquisition, 20 lanes        | `make toggles20`            | 17.8 % to 18.3 %                                                   |
-| Fixed-coefficient SNR loss against serial, 20 lanes   | `make channels`             | 0.02 to 0.15 dB                                                    |
-| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | `lq_eq_ffe` 433,245 cells, `lq_eq_dfe` 491,766 cells, clock met by 35 and 33 ps (estimate) |
-| Layout at 20 lanes, WC and BC corners, 3.012 ns       | `make pnr`                  | both variants routed, 0 DRC, worst setup 111.5 ps, worst hold 11.6 ps |
-| Routed netlists against the RTL, 20 lanes             | `make pnr`                  | proved in two steps, both variants (RTL to synthesized one way from reset, synthesized to routed register by register) |
-| Synthesized netlist from X and in one test, 20 lanes  | `make pnr`                  | pass, both variants                                                |
+| Tracking toggles against acquisition, 20 lanes        | `make toggles20`            | 17.8 % to 18.3 %                                                            |
+| Fixed-coefficient SNR loss against serial, 20 lanes   | `make channels`             | 0.02 to 0.15 dB (release 1.0, not run again)                       |
+| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | `lq_eq_ffe` 432,800 cells, `lq_eq_dfe` 491,277 cells, clock met by 41 and 29 ps (estimate, before the PRBS fix) | |
+| Layout at 20 lanes, WC and BC corners, 3.012 ns       | `make pnr`                  | both variants routed, 0 DRC, worst setup 154.5 ps, worst hold 10.4 ps (RTL before the h1 change and the PRBS fix) | |
+| Routed netlists against the RTL, 20 lanes             | `make pnr`                  | proved in two steps with the rule against clock and clear pulses, cut at the reset synchronizers, which are proved alone (same RTL) | |
+| Synthesized netlist from X and in one test, 20 lanes  | `make pnr`                  | pass, both variants (same RTL)                                                             |
 
 The convergence runs, the curve of SNR against symbols, the toggle runs and
 the layout are described with every figure in
-[doc/results.rst](doc/results.rst). The reduced-swing miss is listed in
-[doc/known_issues.rst](doc/known_issues.rst). Timing at 160 lanes is the
+[doc/results.rst](doc/results.rst). The open failures and the checks not
+run again are listed in [doc/known_issues.rst](doc/known_issues.rst). Timing at 160 lanes is the
 synthesis estimate at the slow corner, because only the 20-lane size is laid
 out. Rows that name 160 lanes, and `make converge`, `swing`, `curve`,
 `toggles` and `synth`, come from the shipped size; `make pnr`, `coverage`,
@@ -218,8 +226,9 @@ make target that measured it and the lane count.
 | Result                                                | Target                      | Value                                                              |
 |-------------------------------------------------------|-----------------------------|--------------------------------------------------------------------|
 | Lint at 320, 32 and 8 lanes, and the size check       | `make lint`                 | clean (Verilator `-Wall`, slang as Verilog-2005), 5 illegal sizes refused |
-| Top-level tests, 320, 40, 32 and 8 lanes, seeds 1 and 2 | `make test`               | 172 passed, 0 failed, every output and APB cycle against the model |
-| Top-level tests in the second simulator, 8 and 32 lanes | `make test`               | 27 and 27 passed, 0 failed                                         |
+| Top-level tests, 40, 32 and 8 lanes, seeds 1 and 2   | `make test`                 | 326 passed, 0 failed, every output and APB cycle against the model |
+| Top-level tests, 320 lanes, seeds 1 and 2             | `make test-full`            | 10 passed, 0 failed                                                |
+| Top-level tests in the second simulator, 8 and 32 lanes | `make test`               | 55 and 54 passed, 0 failed                                         |
 | Model self-check, span tree bench, serial detector check | `make test`              | 632, 16 and 10 passed, 0 failed                                    |
 | Latency with the tail cycle, 320 and 32 lanes (limit 12) | `make test`              | 11 cycles (10 port to port)                                        |
 | Proofs at 8 lanes                                     | `make formal`               | 4 of 4 tasks pass (span products and tags unbounded, fold from matrices and from branch metrics bounded at reduced metric widths); the serial-recursion task is undecided (known) |
@@ -234,5 +243,7 @@ The detection runs, with every stimulus and precoding case, the proofs and
 the synthesis are described in [doc/sd/results.rst](doc/sd/results.rst).
 The 2 km stimulus, the undecided serial-recursion proof and the missing
 layout are listed in [doc/sd/known_issues.rst](doc/sd/known_issues.rst).
-`make sd_detect` and `make synth` ran at 320 lanes; the other rows name their
-lane count.
+`make sd_detect` and `make synth` ran at 320 lanes, on the RTL before the
+PRBS checker fix and the rewrite of the pick function and the monitor's sum
+tree, which change no decision and no register; the other rows name their
+lane count and ran on the current RTL.
