@@ -102,7 +102,8 @@ every update before it samples again (section 4.3).
 A word accepted in cycle t is eligible when a word was also accepted in cycle
 t - 1 and ``hold`` is 0 in cycle t. The first word after either reset is
 therefore never eligible. An eligible word is sampled when the window state
-(section 4.1) is COLLECT in cycle t and either the window is not decimated or
+(section 4.1) is COLLECT and ``CTRL.RUN`` is 1 in cycle t, and either the
+window is not decimated or
 its decimation count is ``DECIMATE`` - 1, with ``DECIMATE`` as latched for the
 window. The decimation count is 0 at the start of every window, advances by
 one with every eligible word that is not sampled and returns to 0 with every
@@ -129,7 +130,7 @@ that sub-ADC in its sampled words:
 No sum is ever truncated or wrapped. When the last sampled word of a window
 has been accepted in cycle t, the four sums of every sub-ADC are copied to the
 snapshot, which reads the new values from cycle t + 5, and ``SNAPSHOTS``
-advances by one in that cycle. The snapshot holds its values until the next
+reads one more from the same cycle. The snapshot holds its values until the next
 window's snapshot replaces them or a reset clears them. The sums of a
 discarded window (section 4.3) are dropped and never reach the snapshot.
 
@@ -203,13 +204,16 @@ TRACK     offset, gain and skew       without end
 
 Windows of TRACK are tracking windows. They are decimated, take the tracking
 steps and keep the code hysteresis of section 5.4. Windows of the other phases
-are acquisition windows. The sequencer enters the first phase with a non-zero
-window count, or TRACK, in the first cycle in which ``RUN`` is 1 after ``RUN``
-was 0 or after either reset, and moves to the next such phase in the cycle
-after the update that completes a phase, with a phase count of 0.
-``INT_STATUS.TRACK`` is set when TRACK is entered.
+are acquisition windows. The phase is a register that changes together with
+the window state. When the state leaves IDLE, the phase becomes the first
+phase with a non-zero window count, or TRACK, with a phase count of 0, and
+when the state becomes IDLE, the phase becomes IDLE. The update that
+completes a phase moves it to the next phase with a non-zero window count,
+or TRACK, from cycle t + T_U + 1. ``INT_STATUS.TRACK`` is set from the cycle
+in which TRACK is entered.
 
-With ``CTRL.MANUAL`` at 1 the phases are not used. The loops are those whose
+With ``CTRL.MANUAL`` at 1 the phases are not used, and the phase reads MANUAL
+while the state is not IDLE. The loops are those whose
 bits ``CTRL.LOOP_OFFSET``, ``LOOP_GAIN`` and ``LOOP_SKEW`` are 1, and every
 window is a tracking window when ``CTRL.MANUAL_TRACK`` is 1 and an acquisition
 window otherwise. ``STATUS.PHASE`` reads the codes of the following table.
@@ -254,7 +258,8 @@ A lock count of 8 bits, saturating at 255, is updated by every applied
 update. It advances by one when no code of an enabled loop moved by more than
 one, and returns to 0 otherwise. ``STATUS.LOCK`` reads 1 while the count is
 at least ``LOCK_WINDOWS``, and ``INT_STATUS.LOCK`` is set when ``LOCK`` rises.
-The count is 0 after either reset and in every cycle in which ``RUN`` is 0.
+The count is 0 after either reset and returns to 0 whenever the window state
+becomes IDLE.
 
 5. Estimation and loops
 =======================
@@ -308,7 +313,8 @@ unchanged.
 5.3 Rails
 ---------
 
-An accumulator at -258,048 or +258,048 after an applied update is at a rail.
+An accumulator of an enabled loop at -258,048 or +258,048 after an applied
+update is at a rail.
 ``INT_STATUS.RAIL_OFFSET``, ``RAIL_GAIN`` or ``RAIL_SKEW`` is set for the
 trim of any such accumulator, from cycle t + T_U + 1. A code write that loads
 a rail value sets no rail bit.
