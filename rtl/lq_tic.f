@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/lq_reset_sync.v
+rtl/lq_adapt_sum.v
 rtl/lq_tic_stats.v
 rtl/lq_tic_estimate.v
 rtl/lq_tic_loop.v
