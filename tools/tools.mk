@@ -49,6 +49,26 @@ tool-elab-sd:
 	done; \
 	exit $$fail
 
+# Lorca-TIC at the shipped and the per-landing size, as LANES/SUBADCS
+TIC_ELAB_SIZES ?= 160/16 32/16
+
+.PHONY: tool-elab-tic
+tool-elab-tic:
+	@mkdir -p $(BUILD)/elab
+	@fail=0; \
+	for size in $(TIC_ELAB_SIZES); do \
+	  set -- $$(echo $$size | tr / ' '); \
+	  log=$(BUILD)/elab/$(TIC_TOP).$$1.log; \
+	  if $(GATESYN) lint --top $(TIC_TOP) --rules chip --no-latches --check-all \
+	      --threads 4 -G LANES=$$1 -G SUBADCS=$$2 \
+	      -f rtl/$(TIC_TOP).f >$$log 2>&1; then \
+	    echo "PASS elab $(TIC_TOP) $$size"; \
+	  else \
+	    echo "FAIL elab $(TIC_TOP) $$size (see $$log)"; tail -n 20 $$log; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
+
 # ----------------------------------------------------------------------------
 # Top-level tests on the second simulator
 # ----------------------------------------------------------------------------
