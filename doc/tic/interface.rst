@@ -249,7 +249,8 @@ A window with mean2 < 16 x ``LOS_LEVEL`` is a low-signal window. Its update is
 not applied: no accumulator or code changes, the window does not count for
 the phase, ``STATUS.LOW_SIGNAL`` reads 1 and ``INT_STATUS.LOW_SIGNAL`` is set,
 each from cycle t + T_U + 1. Every window that is neither cancelled nor
-low-signal clears ``STATUS.LOW_SIGNAL`` in the same cycle.
+low-signal clears ``STATUS.LOW_SIGNAL`` in the same cycle. Clearing ``RUN``
+leaves ``STATUS.LOW_SIGNAL`` as it is, and either reset clears it.
 
 4.5 Lock
 --------
@@ -359,7 +360,8 @@ count of 0 and keeps the codes and accumulators.
 While ``RUN`` is 1, writes to ``CODE_*``, ``STEP_ACQ``, ``STEP_TRK``,
 ``MAX_STEP``, ``SETTLE``, ``LOS_LEVEL``, ``LOCK_WINDOWS`` and
 ``PHASE_WINDOWS`` are refused with ``pslverr``, and so is a write to ``CTRL``
-that changes ``MANUAL``, ``LOOP_OFFSET``, ``LOOP_GAIN`` or ``MANUAL_TRACK``.
+that changes ``MANUAL``, ``LOOP_OFFSET``, ``LOOP_GAIN``, ``LOOP_SKEW`` or
+``MANUAL_TRACK``.
 ``WINDOW`` and ``DECIMATE`` can be written at any time, and a write applies
 from the next window that starts after it (section 4.1).
 
@@ -397,7 +399,8 @@ same edge.
 Writing 1 to ``CTRL.SOFT_RESET`` in cycle c places the engine in reset from
 cycle c + 1. Writing 0 in cycle c releases it at the end of cycle c + 2, so
 the engine is out of reset from cycle c + 3. ``STATUS.SOFT_RESET`` reads 1
-while the soft reset is active.
+while the engine is in soft reset, from cycle c + 1 to cycle c + 2 of the
+release.
 
 While either reset is active no word is accepted and ``hold`` is ignored. An
 update in flight when the soft reset asserts is cancelled. After the release
@@ -578,6 +581,15 @@ register or resource. A model can be written from it together with sections
    * - Soft reset written during a window or an update
      - The window is discarded and the update cancelled. Codes and
        accumulators keep their values.
+   * - Soft reset written in cycle t + T_U - 1, so that it asserts in the
+       cycle the codes of an applied update would move
+     - The accumulators keep the values the update gave them in cycle
+       t + T_U - 1, and no code, count, status or interrupt bit of that
+       update changes.
+   * - ``RUN`` cleared in cycle t + T_U - 1 and a code write accepted in
+       cycle t + T_U
+     - The written code and its accumulator (the value x 4096) take the
+       written value. Every other code takes the update.
    * - Hardware set and a W1C clear of one ``INT_STATUS`` bit in one cycle
      - The bit stays set.
    * - ``CTRL`` write that clears ``RUN`` and changes ``MANUAL`` or a loop
