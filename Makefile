@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test and elaboration of Lorca-EQ and Lorca-SD
+# Makefile : lint, test and elaboration of Lorca-EQ, Lorca-SD and Lorca-TIC
 # ============================================================================
 
 BUILD      ?= build
@@ -13,7 +13,12 @@ JOBS       ?= $(shell nproc)
 SD_TOP        := lq_sd
 SD_LINT_SIZES := 320/32/10 32/32/8 8/4/8
 
-.PHONY: all lint lint-verilator lint-slang lint-sd-verilator lint-sd-slang lint-sd-sizes test elab \
+# Lorca-TIC sizes as LANES/SUBADCS: shipped, per-landing and proof
+TIC_TOP        := lq_tic
+TIC_LINT_SIZES := 160/16 32/16 8/4
+
+.PHONY: all lint lint-verilator lint-slang lint-sd-verilator lint-sd-slang lint-sd-sizes \
+	lint-tic-verilator lint-tic-slang lint-tic-sizes test elab \
 	synth pnr formal channels mutants clean sd_test test-full \
 	test-full-units test-full-eq test-full-sd
 
@@ -22,7 +27,8 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-sd-verilator lint-sd-slang lint-sd-sizes
+lint: lint-verilator lint-slang lint-sd-verilator lint-sd-slang lint-sd-sizes \
+	lint-tic-verilator lint-tic-slang lint-tic-sizes
 
 lint-verilator:
 	@for top in $(TOPS); do \
@@ -74,6 +80,37 @@ lint-sd-sizes:
 	    echo "PASS size check $(SD_TOP) $$size refused"; \
 	  else \
 	    echo "FAIL size check $(SD_TOP) $$size not refused"; exit 1; \
+	  fi; \
+	done
+
+lint-tic-verilator:
+	@for size in $(TIC_LINT_SIZES); do \
+	  set -- $$(echo $$size | tr / ' '); \
+	  $(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/$(TIC_TOP).f --top-module $(TIC_TOP) \
+	    -GLANES=$$1 -GSUBADCS=$$2 || exit 1; \
+	  echo "PASS verilator lint $(TIC_TOP) $$size"; \
+	done
+
+lint-tic-slang:
+	@for size in $(TIC_LINT_SIZES); do \
+	  set -- $$(echo $$size | tr / ' '); \
+	  $(SLANG) --std 1364-2005 -Irtl/include -f rtl/$(TIC_TOP).f --top $(TIC_TOP) \
+	    -GLANES=$$1 -GSUBADCS=$$2 -Wextra -Werror -q || exit 1; \
+	  echo "PASS slang $(TIC_TOP) $$size"; \
+	done
+
+# SUBADCS outside 2, 4, 8 and 16, LANES not a multiple of SUBADCS, and more
+# than 256 lanes per sub-ADC
+TIC_BAD_SIZES := 160/32 96/12 24/16 8192/16 2/4
+
+lint-tic-sizes:
+	@for size in $(TIC_BAD_SIZES); do \
+	  set -- $$(echo $$size | tr / ' '); \
+	  if $(VERILATOR) --lint-only -Irtl/include -f rtl/$(TIC_TOP).f --top-module $(TIC_TOP) \
+	      -GLANES=$$1 -GSUBADCS=$$2 2>&1 | grep -q lq_error_illegal_tic_size; then \
+	    echo "PASS size check $(TIC_TOP) $$size refused"; \
+	  else \
+	    echo "FAIL size check $(TIC_TOP) $$size not refused"; exit 1; \
 	  fi; \
 	done
 
@@ -129,7 +166,7 @@ mutants:
 # ----------------------------------------------------------------------------
 # Elaboration by synthesis
 # ----------------------------------------------------------------------------
-elab: tool-elab tool-elab-sd
+elab: tool-elab tool-elab-sd tool-elab-tic
 
 # Full size by default; SYNTH_LANES=20 gives the equalizer's reduced size, and
 # SYNTH_TOPS=lq_sd runs Lorca-SD alone
