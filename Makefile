@@ -172,7 +172,9 @@ elab: tool-elab tool-elab-sd tool-elab-tic
 # SYNTH_TOPS=lq_sd runs Lorca-SD alone
 synth: tool-synth
 
-# Layout, equivalence and netlist tests at 20 lanes, outside the per-landing CI
+# Layout, equivalence and netlist tests of the equalizer at 20 lanes and of
+# Lorca-SD at 32 lanes, outside the per-landing CI. PNR_TOPS=lq_sd runs
+# Lorca-SD alone.
 pnr: tool-pnr
 
 clean:

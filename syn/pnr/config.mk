@@ -1,5 +1,5 @@
 # ============================================================================
-# config.mk : layout settings for both variants
+# config.mk : layout settings for the equalizer and Lorca-SD
 # ============================================================================
 
 LQ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
@@ -13,8 +13,17 @@ export LANES               ?= 20
 
 export VERILOG_FILES        = $(addprefix $(LQ_ROOT)/,$(filter-out +incdir+%,$(file < $(LQ_ROOT)/rtl/$(DESIGN_NAME).f)))
 export VERILOG_INCLUDE_DIRS = $(LQ_ROOT)/rtl/include
+
+# Lorca-SD takes its block size and adaptation lanes as well
+ifeq ($(DESIGN_NAME),lq_sd)
+export BLOCK               ?= 32
+export ADAPT_LANES         ?= 8
+export VERILOG_TOP_PARAMS   = LANES $(LANES) BLOCK $(BLOCK) ADAPT_LANES $(ADAPT_LANES)
+export SDC_FILE             = $(LQ_ROOT)/syn/lq_sd.sdc
+else
 export VERILOG_TOP_PARAMS   = LANES $(LANES)
 export SDC_FILE             = $(LQ_ROOT)/syn/lq_eq.sdc
+endif
 
 # ----------------------------------------------------------------------------
 # Corners
