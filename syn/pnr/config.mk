@@ -46,7 +46,7 @@ export PLACE_DENSITY     = 0.60
 # ----------------------------------------------------------------------------
 # Repair neither swaps pins nor clones gates, which keeps the routed netlist
 # close to the synthesized one for the equivalence proof. Setup keeps over
-# 250 ps to spare at the slow corner without them.
+# 150 ps to spare at the slow corner without them, on every top.
 export SKIP_PIN_SWAP     = 1
 export SKIP_GATE_CLONING = 1
 
