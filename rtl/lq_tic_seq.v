@@ -379,7 +379,9 @@ module lq_tic_seq #(
     end
   end
 
-  assign seq_int_track = (seq_phase_next == LQ_TIC_PH_TRACK) & ~seq_phase_track;
+  // The next-state logic runs on while the engine is held in reset, so the
+  // event is masked by the reset itself.
+  assign seq_int_track = rst_n & (seq_phase_next == LQ_TIC_PH_TRACK) & ~seq_phase_track;
 
   // ==========================================================================
   // Lock
