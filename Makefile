@@ -20,7 +20,7 @@ TIC_LINT_SIZES := 160/16 32/16 8/4
 .PHONY: all lint lint-verilator lint-slang lint-sd-verilator lint-sd-slang lint-sd-sizes \
 	lint-tic-verilator lint-tic-slang lint-tic-sizes test elab \
 	synth pnr formal channels mutants clean sd_test test-full \
-	test-full-units test-full-eq test-full-sd
+	test-full-units test-full-eq test-full-sd tic_test test-full-tic
 
 all: lint test elab
 
@@ -117,16 +117,20 @@ lint-tic-sizes:
 # ----------------------------------------------------------------------------
 # Tests, proof and channel runs
 # ----------------------------------------------------------------------------
-test: ffe_unit dfe_unit adapt_unit channel_check tb_test test-alt sd_test
+test: ffe_unit dfe_unit adapt_unit channel_check tb_test test-alt sd_test tic_test
 
 # Lorca-SD: model self-check, span tree bench, serial detector check and the
 # top-level tests at 32, 8 and 40 lanes
 sd_test: sd_model_test sd_tree_unit sd_serial_check sd_tb_test
 
+# Lorca-TIC: model self-check, statistics unit bench and the top-level tests
+# at 32 and 8 lanes
+tic_test: tic_model_test tic_stats_unit tic_tb_test
+
 # Unit benches and top-level tests at the shipped sizes, outside the
 # per-landing checks. Each part writes its own log, and every summary line of
 # the parts is added up; a part that fails without one counts once.
-TEST_FULL_PARTS := units eq sd
+TEST_FULL_PARTS := units eq sd tic
 
 test-full-units:
 	@$(MAKE) --no-print-directory ffe_unit FFE_UNIT_LANES=160
@@ -136,6 +140,9 @@ test-full-eq:
 	@$(MAKE) --no-print-directory tb_test TB_CONFIGS="$(TB_FULL_CONFIGS)"
 test-full-sd:
 	@$(MAKE) --no-print-directory sd_tb_test SD_TB_CONFIGS="$(SD_TB_FULL_CONFIGS)"
+test-full-tic:
+	@$(MAKE) --no-print-directory tic_stats_unit TIC_STATS_UNIT_CFGS="$(TIC_STATS_UNIT_FULL_CFGS)"
+	@$(MAKE) --no-print-directory tic_tb_test TIC_TB_CONFIGS="$(TIC_TB_FULL_CONFIGS)"
 
 test-full:
 	@mkdir -p $(BUILD)
@@ -199,6 +206,9 @@ include dv/sd/coverage/coverage.mk
 include dv/sd/unit/tree/tree.mk
 include dv/sd/formal/formal.mk
 include dv/sd/detect/detect.mk
+include dv/tic/model/model.mk
+include dv/tic/tb/tic_tb.mk
+include dv/tic/unit/stats/stats.mk
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk

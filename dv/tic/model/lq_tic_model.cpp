@@ -24,6 +24,7 @@ TicModel::TicModel(int lanes, int subadcs) {
 void TicModel::reset_registers() {
   sync_ = {false, false};
   soft_ = {false, false, false};
+  orphan_ = Commit{};
   ctrl_ = kCtrlReset;
   int_status_ = 0;
   int_enable_ = 0;
@@ -269,7 +270,7 @@ void TicModel::clock(const Pins& pins) {
     if (state_ == kCollect) {
       if (window_fresh_) start_window();
       const bool sampled =
-          eligible && (!latched_.tracking || decimate_count_ == latched_.decimate - 1);
+          eligible && run_now && (!latched_.tracking || decimate_count_ == latched_.decimate - 1);
       if (sampled) {
         add_word(size_, pins.adc_data.data(), previous_sample_, sums_);
         decimate_count_ = 0;
@@ -332,6 +333,7 @@ void TicModel::clock(const Pins& pins) {
     }
 
     // Window state
+    const WindowState state_before = state_;
     const int count = settle_count_ + (accepted ? 1 : 0);
     if (!run_now) {
       state_ = kIdle;
@@ -367,12 +369,12 @@ void TicModel::clock(const Pins& pins) {
       ++timer_;
     }
 
-    // Phases and lock
-    if (!run_now) {
+    // Phase and lock follow the window state
+    if (state_ == kIdle) {
       phase_ = kPhaseIdle;
       phase_count_ = 0;
       lock_count_ = 0;
-    } else if (phase_ == kPhaseIdle) {
+    } else if (state_before == kIdle) {
       phase_count_ = 0;
       if (ctrl_now & kCtrlManual) {
         phase_ = kPhaseManual;
@@ -386,6 +388,13 @@ void TicModel::clock(const Pins& pins) {
     if (accepted) previous_sample_ = pins.adc_data[size_.lanes - 1];
   }
 
+  // An update applied in the cycle before a soft reset still moves the codes
+  if (engine && orphan_.valid) {
+    loops_.code = orphan_.codes.code;
+    int_set |= orphan_.result.rails;
+    orphan_ = Commit{};
+  }
+
   // Register file
   if (access && pins.pwrite) apply_write(pins);
   int_status_ |= int_set;
@@ -394,7 +403,10 @@ void TicModel::clock(const Pins& pins) {
   soft_[0] = (ctrl_ & kCtrlSoftReset) != 0;
   sync_[1] = sync_[0];
   sync_[0] = true;
-  if (engine_reset()) reset_engine();
+  if (engine_reset()) {
+    if (!engine && commit_.valid && !commit_.low_signal) orphan_ = commit_;
+    reset_engine();
+  }
 }
 
 }  // namespace tic

@@ -219,9 +219,9 @@ class TicModel {
   bool run() const { return (ctrl_ & kCtrlRun) != 0; }
   uint32_t ctrl() const { return ctrl_; }
   WindowState state() const { return state_; }
-  int phase() const { return run() && !engine_reset() ? phase_ : kPhaseIdle; }
+  int phase() const { return engine_reset() ? kPhaseIdle : phase_; }
   int phase_count() const { return phase_count_; }
-  int lock_count() const { return run() && !engine_reset() ? lock_count_ : 0; }
+  int lock_count() const { return engine_reset() ? 0 : lock_count_; }
   bool low_signal() const { return low_signal_; }
   uint32_t int_status() const { return int_status_; }
   uint32_t snapshots() const { return snapshots_; }
@@ -315,6 +315,8 @@ class TicModel {
     UpdateResult result;
     Loops codes;
   } commit_;
+  // Codes of an update applied in the cycle before a soft reset asserts
+  Commit orphan_;
   Sums estimate_sums_;
 
   Errors last_errors_;

@@ -160,7 +160,8 @@ UpdateResult apply_update(const Size& size, const Errors& errors, const Steps& s
   }
   for (int trim = 0; trim < kTrims; ++trim)
     for (int k = 0; k < subadcs; ++k)
-      if (std::abs(loops.acc[trim][k]) == kAccLimit) result.rails |= kIntRailOffset << trim;
+      if (((enable >> trim) & 1) && std::abs(loops.acc[trim][k]) == kAccLimit)
+        result.rails |= kIntRailOffset << trim;
 
   // Codes, rate-limited, with hysteresis in tracking
   for (int trim = 0; trim < kTrims; ++trim) {
