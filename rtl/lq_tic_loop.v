@@ -41,29 +41,28 @@ module lq_tic_loop #(
   /* verilator lint_on UNUSEDPARAM */
 
   // verilog_format: off
-  localparam integer Q        = LQ_TIC_SUB_W;
-  localparam integer STEPS_W  = LQ_TIC_TRIMS * LQ_TIC_STEP_W;
-  localparam integer WIDE_O_W = LQ_TIC_EO_W + LQ_TIC_FRAC;
-  localparam integer WIDE_G_W = LQ_TIC_EG_W + LQ_TIC_FRAC;
-  localparam integer SUM_G_W  = LQ_TIC_UPD_W + Q;
+  localparam integer Q         = LQ_TIC_SUB_W;
+  localparam integer STEPS_W   = LQ_TIC_TRIMS * LQ_TIC_STEP_W;
+  localparam integer WIDE_O_W  = LQ_TIC_EO_W + LQ_TIC_FRAC;
+  localparam integer WIDE_G_W  = LQ_TIC_EG_W + LQ_TIC_FRAC;
+  localparam integer SUM_G_W   = LQ_TIC_UPD_W + Q;
   localparam integer COUNT_T_W = Q + 2;
-  localparam integer DIFF_T_W = LQ_TIC_FRAC + 2;
-  localparam integer NEXT_W   = LQ_TIC_UPD_W + 2;
-  localparam integer DEV_W    = LQ_TIC_ACC_W + 1;
-  localparam integer DELTA_W  = LQ_TIC_CODE_W + 1;
+  localparam integer DIFF_T_W  = LQ_TIC_FRAC + 2;
+  localparam integer NEXT_W    = LQ_TIC_UPD_W + 2;
+  localparam integer DEV_W     = LQ_TIC_ACC_W + 1;
+  localparam integer DELTA_W   = LQ_TIC_CODE_W + 1;
 
-  localparam [LQ_TIC_UPD_W-1:0] UPD_MAX  = {1'b0, {(LQ_TIC_UPD_W - 1) {1'b1}}};
-  localparam [LQ_TIC_UPD_W-1:0] UPD_MIN  = {1'b1, {(LQ_TIC_UPD_W - 1) {1'b0}}};
-  localparam [LQ_TIC_UPD_W-1:0] UPD_MASK = {{(LQ_TIC_UPD_W - Q) {1'b1}}, {Q{1'b0}}};
-  localparam [LQ_TIC_ACC_W-1:0] ACC_MAX  = LQ_TIC_ACC_MAX[LQ_TIC_ACC_W-1:0];
-  localparam [LQ_TIC_ACC_W-1:0] ACC_MIN  = -ACC_MAX;
-  localparam [NEXT_W-1:0]       NEXT_MAX = {{(NEXT_W - LQ_TIC_ACC_W) {1'b0}}, ACC_MAX};
-  localparam [NEXT_W-1:0]       NEXT_MIN = -NEXT_MAX;
-  localparam [DEV_W-1:0]        DEV_ONE  = 1 << LQ_TIC_FRAC;
-  localparam [DELTA_W-1:0]      STEP_ONE = 1;
-  localparam [3:0]              FRAC_Q   = LQ_TIC_FRAC[3:0] - Q[3:0];
-
-  localparam [LQ_TIC_MAX_STEP_W-1:0] SKEW_MAX_STEP = 1;
+  localparam [LQ_TIC_UPD_W-1:0]       UPD_MAX       = {1'b0, {(LQ_TIC_UPD_W - 1) {1'b1}}};
+  localparam [LQ_TIC_UPD_W-1:0]       UPD_MIN       = {1'b1, {(LQ_TIC_UPD_W - 1) {1'b0}}};
+  localparam [LQ_TIC_UPD_W-1:0]       UPD_MASK      = {{(LQ_TIC_UPD_W - Q) {1'b1}}, {Q{1'b0}}};
+  localparam [LQ_TIC_ACC_W-1:0]       ACC_MAX       = LQ_TIC_ACC_MAX[LQ_TIC_ACC_W-1:0];
+  localparam [LQ_TIC_ACC_W-1:0]       ACC_MIN       = -ACC_MAX;
+  localparam [NEXT_W-1:0]             NEXT_MAX      = {{(NEXT_W - LQ_TIC_ACC_W) {1'b0}}, ACC_MAX};
+  localparam [NEXT_W-1:0]             NEXT_MIN      = -NEXT_MAX;
+  localparam [DEV_W-1:0]              DEV_ONE       = 1 << LQ_TIC_FRAC;
+  localparam [DELTA_W-1:0]            STEP_ONE      = 1;
+  localparam [3:0]                    FRAC_Q        = LQ_TIC_FRAC[3:0] - Q[3:0];
+  localparam [LQ_TIC_MAX_STEP_W-1:0]  SKEW_MAX_STEP = 1;
   // verilog_format: on
 
   // ==========================================================================
