@@ -221,8 +221,10 @@ module lq_tic_regs #(
   // ==========================================================================
   wire apb_access = psel & penable & pready;
   wire apb_error = pwrite ? (~dec_writable | write_refused) : ~dec_mapped;
-  wire apb_write = apb_access & pwrite & ~apb_error;
-  wire apb_read = apb_access & ~pwrite & ~apb_error;
+  wire apb_write = apb_access & pwrite & dec_writable & ~write_refused;
+
+  // Read data does not wait for the write checks on pwdata
+  wire apb_read = apb_access & ~pwrite & dec_mapped;
 
   // Accesses wait out the synchronized reset
   assign pready  = rst_n;
