@@ -24,7 +24,6 @@ TicModel::TicModel(int lanes, int subadcs) {
 void TicModel::reset_registers() {
   sync_ = {false, false};
   soft_ = {false, false, false};
-  orphan_ = Commit{};
   ctrl_ = kCtrlReset;
   int_status_ = 0;
   int_enable_ = 0;
@@ -388,13 +387,6 @@ void TicModel::clock(const Pins& pins) {
     if (accepted) previous_sample_ = pins.adc_data[size_.lanes - 1];
   }
 
-  // An update applied in the cycle before a soft reset still moves the codes
-  if (engine && orphan_.valid) {
-    loops_.code = orphan_.codes.code;
-    int_set |= orphan_.result.rails;
-    orphan_ = Commit{};
-  }
-
   // Register file
   if (access && pins.pwrite) apply_write(pins);
   int_status_ |= int_set;
@@ -403,10 +395,9 @@ void TicModel::clock(const Pins& pins) {
   soft_[0] = (ctrl_ & kCtrlSoftReset) != 0;
   sync_[1] = sync_[0];
   sync_[0] = true;
-  if (engine_reset()) {
-    if (!engine && commit_.valid && !commit_.low_signal) orphan_ = commit_;
-    reset_engine();
-  }
+  // A soft reset asserting in t + T_U drops the codes of an update whose
+  // accumulators were already written
+  if (engine_reset()) reset_engine();
 }
 
 }  // namespace tic

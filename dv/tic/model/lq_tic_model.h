@@ -315,8 +315,6 @@ class TicModel {
     UpdateResult result;
     Loops codes;
   } commit_;
-  // Codes of an update applied in the cycle before a soft reset asserts
-  Commit orphan_;
   Sums estimate_sums_;
 
   Errors last_errors_;

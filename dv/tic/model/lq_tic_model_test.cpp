@@ -532,6 +532,33 @@ void test_w1c_against_set() {
   check((driver.model.int_status() & kIntTrack) != 0, "w1c against set keeps the bit");
 }
 
+// Soft reset asserting in t + T_U: accumulators updated, codes and counts not
+void test_soft_reset_in_update() {
+  Driver driver;
+  driver.pins.rst_n = false;
+  driver.step();
+  driver.pins.rst_n = true;
+  driver.run(3);
+  driver.write(kRegCtrl, 0);
+  driver.write(kRegSettle, 0);
+  driver.write(kRegWindow, 4);
+  driver.write(kRegIntEnable, kIntMask);
+  driver.fill = [](std::vector<int8_t>& samples) {
+    for (size_t n = 0; n < samples.size(); ++n) samples[n] = static_cast<int8_t>(n % 4 == 1 ? 20 : -3);
+  };
+  driver.write(kRegCtrl, kCtrlRun);
+  while (driver.model.state() != kEstimate) driver.step();
+  const uint64_t t = driver.model.last_word_cycle();
+  driver.run_until(t + 30);
+  const uint64_t access = driver.access(true, kRegCtrl, kCtrlRun | kCtrlSoftReset);
+  check_equal(access, t + 31, "soft reset write in t + T_U - 1");
+  check(driver.model.loops().acc[kOffset][1] != 0, "soft reset in update: accumulator applied");
+  driver.run(2);
+  check(driver.model.loops().code[kOffset] == std::vector<int>(4, 0),
+        "soft reset in update: codes unchanged");
+  check_equal(driver.model.int_status(), 0, "soft reset in update: no interrupt bit");
+}
+
 }  // namespace
 
 int main() {
@@ -546,6 +573,7 @@ int main() {
   test_tracking_decimation();
   test_cancel_and_soft_reset();
   test_w1c_against_set();
+  test_soft_reset_in_update();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -316,3 +316,130 @@ TIC_TEST(corner_w1c_set, kTicEvery) {
   bench.expect(!write_at(bench, t + TicBench::latency, kRegIntStatus, kIntLowSignal), "W1C");
   bench.expect((bench.read_ok(kRegIntStatus) & kIntLowSignal) != 0, "LOW_SIGNAL lost to a W1C");
 }
+
+// ----------------------------------------------------------------------------
+// Requests that meet an update in ESTIMATE
+// ----------------------------------------------------------------------------
+namespace {
+
+// Offset loop alone on a stream with offsets of alternate sign, so every
+// update moves the codes
+void estimate_setup(TicBench& bench, double offset, uint32_t step) {
+  begin(bench);
+  bench.traffic = true;
+  bench.amplitude = 30;
+  for (int k = 0; k < TicBench::subadcs; ++k) bench.impair(kOffset, k, k % 2 ? offset : -offset);
+  prepare(bench, 4, 4, 0);
+  bench.write_ok(kRegStepAcq, step);
+  bench.write_ok(kRegIntEnable, kIntMask);
+  bench.start(TicBench::manual(1, false));
+}
+
+std::vector<int> offset_codes(TicBench& bench) { return bench.harness.trims()[kOffset]; }
+
+}  // namespace
+
+TIC_TEST(corner_hold_estimate, kTicEvery) {
+  bench.stimulus = "random traffic with offsets of 20 LSB and offset step 0, hold for one cycle in t + T_U - 1 "
+                   "of one window and in t + T_U of the next";
+  estimate_setup(bench, 20.0, 0);
+  for (int round = 0; round < 2; ++round) {
+    bench.expect(bench.wait_state(kEstimate, window_cycles(4, 4)), "round %d: window", round);
+    const uint64_t t = bench.model.last_word_cycle();
+    const uint32_t updates = bench.model.updates();
+    const std::vector<int> codes = offset_codes(bench);
+    const uint64_t at = t + TicBench::latency - (round == 0 ? 1 : 0);
+    bench.hold_rule = [at](uint64_t now) { return now == at; };
+    bench.run_until(t + TicBench::latency + 2);
+    bench.hold_rule = nullptr;
+    const uint32_t seen = bench.read_ok(kRegUpdates);
+    if (round == 0) {
+      bench.expect(seen == updates, "hold in t + T_U - 1: UPDATES %u, expected %u", seen, updates);
+      bench.expect(offset_codes(bench) == codes, "hold in t + T_U - 1: codes moved");
+    } else {
+      bench.expect(seen == updates + 1, "hold in t + T_U: UPDATES %u, expected %u", seen,
+                   updates + 1);
+      bench.expect(offset_codes(bench) != codes, "hold in t + T_U: codes did not move");
+    }
+    bench.expect(bench.read_ok(kRegSnapshots) == bench.model.snapshots(), "SNAPSHOTS");
+  }
+}
+
+TIC_TEST(corner_run_clear_update, kTicEvery) {
+  bench.stimulus = "random traffic with offsets of 20 LSB and offset step 0, RUN cleared with its access in "
+                   "t + T_U - 2, then in t + T_U - 1";
+  estimate_setup(bench, 20.0, 0);
+  for (int round = 0; round < 2; ++round) {
+    bench.expect(bench.wait_state(kEstimate, window_cycles(4, 4)), "round %d: window", round);
+    const uint64_t t = bench.model.last_word_cycle();
+    const uint32_t updates = bench.model.updates();
+    const std::vector<int> codes = offset_codes(bench);
+    const uint32_t ctrl = bench.model.ctrl();
+    bench.expect(!write_at(bench, t + TicBench::latency - 2 + round, kRegCtrl, ctrl & ~kCtrlRun),
+                 "round %d: stop refused", round);
+    bench.run(4);
+    const uint32_t seen = bench.read_ok(kRegUpdates);
+    bench.expect(seen == updates + static_cast<uint32_t>(round), "round %d: UPDATES %u from %u",
+                 round, seen, updates);
+    bench.expect((offset_codes(bench) != codes) == (round == 1), "round %d: codes", round);
+    bench.expect(((bench.read_ok(kRegStatus) >> kStatusStateLsb) & 3) == kIdle,
+                 "round %d: state not IDLE", round);
+
+    // A code write is accepted from the cycle after RUN is cleared
+    bench.write_ok(kRegCodeSkew0, 7);
+    bench.start(ctrl);
+  }
+}
+
+TIC_TEST(corner_soft_reset_update, kTicEvery) {
+  bench.stimulus = "random traffic with offsets of 6 LSB and offset step 8, soft reset written "
+                   "with its access in t + T_U - 1, held 3 cycles, then the loop runs on from the "
+                   "accumulators that update gave";
+  estimate_setup(bench, 6.0, 8);
+  bench.expect(bench.wait_updates(1, 2 * window_cycles(4, 4)), "first update");
+  bench.write_ok(kRegIntStatus, kIntMask);
+  bench.expect(bench.wait_state(kEstimate, window_cycles(4, 4)), "second window");
+  const uint64_t t = bench.model.last_word_cycle();
+  const std::vector<int> codes = offset_codes(bench);
+  const int32_t acc_before = bench.acc(kOffset, 1);
+  const uint32_t ctrl = bench.model.ctrl();
+  bench.expect(!write_at(bench, t + TicBench::latency - 1, kRegCtrl, ctrl | kCtrlSoftReset),
+               "soft reset refused");
+  bench.run(3);
+  bench.expect(offset_codes(bench) == codes, "codes moved under the soft reset");
+  bench.expect(bench.read_ok(kRegIntStatus) == 0, "interrupt bit of a dropped update");
+  bench.note("offset accumulator of sub-ADC 1 moved from %d to %d", acc_before,
+             bench.acc(kOffset, 1));
+  bench.write_ok(kRegCtrl, ctrl);
+  bench.expect(bench.wait_updates(2, 3 * window_cycles(4, 4)), "updates after the soft reset");
+  bench.run(4);
+}
+
+// ----------------------------------------------------------------------------
+// Snapshot and count timing, read in the cycles around each change
+// ----------------------------------------------------------------------------
+TIC_TEST(corner_snapshot_timing, kTicEvery) {
+  begin(bench);
+  bench.stimulus = "random traffic, SNAPSHOTS and STAT_S1 read in t + 4 and t + 5, UPDATES "
+                   "and a code read in t + T_U and t + T_U + 1";
+  bench.traffic = true;
+  for (int k = 0; k < TicBench::subadcs; ++k) bench.impair(kOffset, k, 4.0);
+  prepare(bench, 4, 4, 0);
+  bench.start(TicBench::manual(1, false));
+  for (int round = 0; round < 4; ++round) {
+    bench.expect(bench.wait_state(kEstimate, window_cycles(4, 4)), "round %d: window", round);
+    const uint64_t t = bench.model.last_word_cycle();
+    const uint64_t read_cycle = round % 2 ? t + 5 : t + 4;
+    bench.run_until(read_cycle - 1);
+    const uint32_t snapshots = bench.read_ok(kRegSnapshots);
+    bench.expect(snapshots == static_cast<uint32_t>(round + (round % 2)),
+                 "round %d: SNAPSHOTS %u in t + %d", round, snapshots, round % 2 ? 5 : 4);
+    bench.read_ok(kRegStatS10 + 4u * (round % TicBench::subadcs));
+    const uint64_t count_cycle = t + TicBench::latency + (round % 2);
+    bench.run_until(count_cycle - 1);
+    const uint32_t updates = bench.read_ok(kRegUpdates);
+    bench.expect(updates == static_cast<uint32_t>(round + (round % 2)),
+                 "round %d: UPDATES %u in t + T_U + %d", round, updates, round % 2);
+    bench.read_ok(kRegCodeOffset0);
+  }
+}
