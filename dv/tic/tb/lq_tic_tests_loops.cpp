@@ -269,3 +269,33 @@ TIC_TEST(seq_manual_loops, kTicEvery) {
     }
   }
 }
+
+// ----------------------------------------------------------------------------
+// Phases with no windows are skipped
+// ----------------------------------------------------------------------------
+TIC_TEST(seq_phase_skip, kTicEvery) {
+  begin(bench);
+  bench.stimulus = "random traffic, PHASE_WINDOWS with GAIN 0, then all 0, then OFFSET 0";
+  bench.traffic = true;
+  const uint32_t settings[3] = {1 | (0 << 8) | (1 << 16), 0, (1 << 8) | (1 << 16)};
+  const int first[3] = {kPhaseOffset, kPhaseTrack, kPhaseGain};
+  const int second[3] = {kPhaseSkew, kPhaseTrack, kPhaseSkew};
+  for (int round = 0; round < 3; ++round) {
+    prepare(bench, 4, 4, settings[round]);
+    bench.write_ok(kRegIntStatus, kIntMask);
+    bench.start();
+    bench.run(2);
+    uint32_t status = bench.read_ok(kRegStatus);
+    bench.expect(((status >> kStatusPhaseLsb) & 7) == static_cast<uint32_t>(first[round]),
+                 "round %d: STATUS 0x%08X at the start", round, status);
+    bench.expect(((bench.read_ok(kRegIntStatus) & kIntTrack) != 0) == (first[round] == kPhaseTrack),
+                 "round %d: INT_STATUS.TRACK at the start", round);
+    const uint32_t updates = bench.model.updates();
+    bench.expect(bench.wait_updates(updates + 1, 2 * window_cycles(4, 4, 64)), "round %d: update",
+                 round);
+    bench.run(2);
+    status = bench.read_ok(kRegStatus);
+    bench.expect(((status >> kStatusPhaseLsb) & 7) == static_cast<uint32_t>(second[round]),
+                 "round %d: STATUS 0x%08X after one update", round, status);
+  }
+}
