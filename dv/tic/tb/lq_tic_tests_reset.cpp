@@ -158,6 +158,14 @@ TIC_TEST(random_long, kTicEvery | kTicEarly) {
   bench.write_ok(kRegDecimate, 2);
   bench.start();
 
+  uint32_t last_updates = 0;
+  uint64_t applied = 0;
+  bench.observer = [&](const TicPortCycle&) {
+    const uint32_t now = bench.model.updates();
+    if (now > last_updates) applied += now - last_updates;
+    last_updates = now;
+  };
+
   const uint64_t cycles = TicBench::lanes >= 160 ? 60000 : 200000;
   const uint64_t end = bench.cycle() + cycles;
   const uint32_t readable[] = {kRegId, kRegCtrl, kRegStatus, kRegIntStatus, kRegSnapshots,
@@ -181,7 +189,7 @@ TIC_TEST(random_long, kTicEvery | kTicEarly) {
     } else if (action < 72) {
       bench.write(bench.random_int(0, 1) ? kRegIntEnable : kRegIntStatus,
                   static_cast<uint32_t>(bench.rng()));
-    } else if (action < 74) {
+    } else if (action < 73) {
       // Stop, change the mode and some settings, start again
       ++stops;
       clear_of_update(bench, 3);
@@ -202,7 +210,7 @@ TIC_TEST(random_long, kTicEvery | kTicEarly) {
       const bool manual = bench.random_int(0, 2) == 0;
       bench.start(manual ? TicBench::manual(bench.random_int(0, 7), bench.random_int(0, 1) != 0)
                          : kCtrlRun);
-    } else if (action < 75) {
+    } else if (action < 74) {
       clear_of_update(bench, 1);
       const uint32_t ctrl = bench.model.ctrl();
       bench.write(kRegCtrl, ctrl | kCtrlSoftReset);
@@ -212,7 +220,6 @@ TIC_TEST(random_long, kTicEvery | kTicEarly) {
       bench.run(bench.random_int(1, 60));
     }
   }
-  bench.note("%u updates, %u snapshots in the last run, %d stops", bench.model.updates(),
-             bench.model.snapshots(), stops);
+  bench.note("%llu updates applied, %d stops", static_cast<unsigned long long>(applied), stops);
   bench.expect_cycles(cycles, "random run");
 }
