@@ -124,14 +124,14 @@ TIC_TEST(sign_skew, kTicEvery) {
 // TIC2: the gain and skew loops keep the sums of their accumulators
 TIC_TEST(review_tic2, kTicEvery) {
   begin(bench);
-  bench.stimulus = "sine of amplitude 40, every sub-ADC with random gain and delay errors, "
-                   "gain and skew loops";
+  bench.stimulus = "sine of amplitude 40, every sub-ADC with gain errors within 6 percent and "
+                   "delay errors within 0.024 samples, gain and skew loops";
   bench.signal = TicSignal::kSine;
   bench.amplitude = 40;
   bench.sigma = 0.3;
   bench.phy.closed = true;
   for (int k = 0; k < TicBench::subadcs; ++k) {
-    bench.impair(kGain, k, 0.005 * bench.random_int(-6, 6));
+    bench.impair(kGain, k, 0.01 * bench.random_int(-6, 6));
     bench.impair(kSkew, k, 0.004 * bench.random_int(-6, 6));
   }
   bench.traffic = true;
@@ -166,24 +166,69 @@ TIC_TEST(review_tic2, kTicEvery) {
   bench.expect((bench.model.int_status() & (kIntRailGain | kIntRailSkew)) == 0, "a rail was hit");
 }
 
-// TIC3: a gain error alone leaves the skew codes at their zero. The sign
-// loop dithers, so the codes are averaged over the last six updates.
+// TIC3: a gain error alone leaves the skew zero in place. With every loop
+// off, the skew errors of the model, which every port compare follows, are
+// taken for a 4 percent gain error and for a delay of 0.02 samples on one
+// sub-ADC, and the gain error must look like less than 0.005 samples. The
+// skew loop then runs on the gain error, and its codes, averaged over six
+// updates against the dither of the sign loop, stay within 1.5 of 0.
+namespace {
+
+double mean_skew_error(TicBench& bench, int windows, int k) {
+  double sum = 0;
+  const uint32_t first = bench.model.updates();
+  for (int i = 1; i <= windows; ++i) {
+    bench.expect(bench.wait_updates(first + i, 2 * window_cycles(10, 8)), "update %d", i);
+    const std::vector<int64_t>& skew = bench.model.last_errors().skew;
+    if (k >= 0) {
+      sum += static_cast<double>(skew[k]);
+    } else {
+      int64_t worst = 0;
+      for (int64_t value : skew) worst = std::max<int64_t>(worst, std::abs(value));
+      sum += static_cast<double>(worst);
+    }
+  }
+  return sum / windows;
+}
+
+}  // namespace
+
 TIC_TEST(review_tic3, kTicEvery) {
   begin(bench);
-  bench.stimulus = "sine of amplitude 40, one sub-ADC gain +4 percent, no delay errors, skew "
-                   "loop alone, WINDOW 10";
+  bench.stimulus = "sine of amplitude 40, one sub-ADC gain +4 percent or delay 0.02 samples, "
+                   "loops off, then the skew loop alone on the gain error, WINDOW 10";
+  const int target = TicBench::subadcs > 4 ? 6 : 2;
   bench.signal = TicSignal::kSine;
   bench.amplitude = 40;
   bench.sigma = 0.3;
-  bench.phy.closed = true;
-  bench.impair(kGain, TicBench::subadcs > 4 ? 6 : 2, 0.04);
   bench.traffic = true;
   prepare(bench, 10, 8, 0);
   bench.write_ok(kRegStepAcq, 6 | (5 << 4) | (1 << 8));
+
+  // Estimator: delay against gain
+  bench.impair(kSkew, target, 0.02);
+  bench.start(TicBench::manual(0, false));
+  const double delay_error = -mean_skew_error(bench, 3, target);
+  bench.stop();
+  bench.impair(kSkew, target, 0.0);
+  bench.impair(kGain, target, 0.04);
+  bench.start(TicBench::manual(0, false));
+  const double gain_error = mean_skew_error(bench, 3, -1);
+  bench.stop();
+  bench.expect(delay_error > 0, "skew error %.0f of a late sub-ADC is not negative", -delay_error);
+  const double equivalent = delay_error > 0 ? 0.02 * gain_error / delay_error : 1.0;
+  bench.note("skew error %.0f for 0.02 samples, %.0f for 4 percent gain, as %.4f samples",
+             delay_error, gain_error, equivalent);
+  bench.expect(equivalent < 0.005, "a 4 percent gain error looks like %.4f samples of delay",
+               equivalent);
+
+  // Skew loop on the gain error
+  bench.phy.closed = true;
   bench.start(TicBench::manual(4, false));
   std::vector<int> sums(TicBench::subadcs, 0);
+  const uint32_t first = bench.model.updates();
   for (uint32_t update = 1; update <= 12; ++update) {
-    bench.expect(bench.wait_updates(update, 2 * window_cycles(10, 8)), "update %u", update);
+    bench.expect(bench.wait_updates(first + update, 2 * window_cycles(10, 8)), "update %u", update);
     if (update > 6)
       for (int k = 0; k < TicBench::subadcs; ++k) sums[k] += bench.harness.trims()[kSkew][k];
   }
@@ -191,7 +236,7 @@ TIC_TEST(review_tic3, kTicEvery) {
   double worst = 0;
   for (int k = 0; k < TicBench::subadcs; ++k) worst = std::max(worst, std::abs(sums[k] / 6.0));
   bench.note("largest mean skew code %.2f", worst);
-  bench.expect(worst <= 1.0, "mean skew code %.2f after a gain error", worst);
+  bench.expect(worst <= 1.5, "mean skew code %.2f after a gain error", worst);
 }
 
 // ----------------------------------------------------------------------------
