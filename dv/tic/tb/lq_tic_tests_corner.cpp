@@ -443,3 +443,68 @@ TIC_TEST(corner_snapshot_timing, kTicEvery) {
     bench.read_ok(kRegCodeOffset0);
   }
 }
+
+// ----------------------------------------------------------------------------
+// Largest settings: window, decimation, lock count
+// ----------------------------------------------------------------------------
+TIC_TEST(corner_window_max, kTicEvery) {
+  begin(bench);
+  bench.stimulus = "-64 and +63 at random on every lane, WINDOW 16, then WINDOW 4, offset and "
+                   "gain loops";
+  bench.signal = TicSignal::kFullScale;
+  bench.traffic = true;
+  prepare(bench, 16, 0, 0);
+  bench.start(TicBench::manual(3, false));
+  bench.expect(bench.wait_state(kCollect, 20), "window start");
+  bench.write_ok(kRegWindow, 4);
+  bench.expect(bench.wait_updates(1, window_cycles(16, 0)), "window of 2^16 words");
+  bench.stop();
+  const uint32_t words = 65536u * TicBench::per_sub;
+  for (int k = 0; k < TicBench::subadcs; ++k) {
+    const uint32_t full = bench.read_ok(kRegStatFs0 + 4u * k);
+    bench.expect(full == words, "STAT_FS%d reads %u, expected %u", k, full, words);
+    bench.read_ok(kRegStatS10 + 4u * k);
+    bench.read_ok(kRegStatS20 + 4u * k);
+    bench.read_ok(kRegStatS30 + 4u * k);
+  }
+  bench.start(TicBench::manual(3, false));
+  bench.expect(bench.wait_updates(2, window_cycles(4, 0)), "window of 16 words after it");
+}
+
+TIC_TEST(corner_decimate_max, kTicEvery) {
+  begin(bench);
+  bench.stimulus = "random traffic, tracking windows with DECIMATE 1023 and WINDOW 4";
+  bench.traffic = true;
+  prepare(bench, 4, 0, 0);
+  bench.write_ok(kRegDecimate, 1023);
+  bench.start(TicBench::manual(7, true));
+  bench.expect(bench.wait_updates(1, window_cycles(4, 0, 1023)), "decimated window");
+  bench.expect(bench.model.last_word_cycle() - bench.model.window_start_cycle() + 1 ==
+                   16u * 1023u,
+               "decimated window of %llu cycles",
+               static_cast<unsigned long long>(bench.model.last_word_cycle() -
+                                               bench.model.window_start_cycle() + 1));
+  bench.read_ok(kRegStatS30);
+}
+
+TIC_TEST(seq_lock_saturation, kTicEvery) {
+  begin(bench);
+  bench.stimulus = "random traffic, manual mode with every loop off, LOCK_WINDOWS 255, 300 "
+                   "windows of 16 words";
+  bench.traffic = true;
+  prepare(bench, 4, 0, 0);
+  bench.write_ok(kRegLockWindows, 255);
+  bench.write_ok(kRegIntEnable, kIntLock);
+  bench.start(TicBench::manual(0, false));
+  bench.expect(bench.wait_updates(254, 256 * window_cycles(4, 0)), "254 updates");
+  bench.run(2);
+  bench.expect((bench.read_ok(kRegStatus) & kStatusLock) == 0, "LOCK before 255 updates");
+  bench.expect(bench.wait_updates(255, 2 * window_cycles(4, 0)), "255 updates");
+  bench.run(2);
+  bench.expect((bench.read_ok(kRegStatus) & kStatusLock) != 0, "LOCK after 255 updates");
+  bench.write_ok(kRegIntStatus, kIntLock);
+  bench.expect(bench.wait_updates(300, 50 * window_cycles(4, 0)), "300 updates");
+  bench.run(2);
+  bench.expect((bench.read_ok(kRegStatus) & kStatusLock) != 0, "LOCK lost past 255 updates");
+  bench.expect((bench.read_ok(kRegIntStatus) & kIntLock) == 0, "LOCK raised again");
+}
