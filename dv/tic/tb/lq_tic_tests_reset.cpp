@@ -110,7 +110,8 @@ TIC_TEST(reset_soft_traffic, kTicEvery) {
 TIC_TEST(reset_hard_traffic, kTicEvery) {
   begin(bench);
   bench.stimulus = "random traffic with PHY errors, rst_n low for 1 to 6 cycles at random "
-                   "points, a transfer started in reset completing in the first cycle after";
+                   "points, a transfer started in reset or in its access phase when rst_n falls, "
+                   "completing in the first cycle after";
   bench.traffic = true;
   impair_all(bench);
   for (int round = 0; round < 6; ++round) {
@@ -122,10 +123,23 @@ TIC_TEST(reset_hard_traffic, kTicEvery) {
     for (int k = 0; k < TicBench::subadcs; ++k) nonzero += bench.acc(kOffset, k) != 0;
     bench.expect(nonzero > 0, "round %d: accumulators all 0 before the reset", round);
 
+    // Odd rounds assert rst_n in the access phase of a read already set up
     const int low = bench.random_int(1, 6);
-    const uint64_t release = bench.cycle() + static_cast<uint64_t>(low) + 2;
-    bench.harness.hold_reset(low);
-    first_access(bench, round);
+    uint64_t release = bench.cycle() + static_cast<uint64_t>(low) + 2;
+    if (round % 2) {
+      bench.harness.apb_setup(false, kRegUpdates, 0);
+      bench.run(1);
+      release += 1;
+      bench.harness.hold_reset(low);
+      bench.harness.apb_access();
+      while (!bench.harness.access()) bench.run(1);
+      bench.harness.apb_idle();
+      bench.expect(bench.harness.prdata() == 0, "round %d: UPDATES 0x%08X after rst_n", round,
+                   bench.harness.prdata());
+    } else {
+      bench.harness.hold_reset(low);
+      first_access(bench, round);
+    }
     bench.expect(bench.harness.last_access_cycle() == release,
                  "round %d: access in cycle %llu, reset released in %llu", round,
                  static_cast<unsigned long long>(bench.harness.last_access_cycle()),
