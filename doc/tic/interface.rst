@@ -532,12 +532,12 @@ Field                       Reset      Note
 ``CTRL.LOOP_*``             0
 ``CTRL.MANUAL_TRACK``       0
 ``INT_ENABLE``              0
-``WINDOW``                  10         1,024 sampled words
+``WINDOW``                  7          128 sampled words
 ``DECIMATE``                64
 ``SETTLE``                  64
 ``PHASE_WINDOWS.OFFSET``    16
 ``PHASE_WINDOWS.GAIN``      32
-``PHASE_WINDOWS.SKEW``      96
+``PHASE_WINDOWS.SKEW``      255
 ``STEP_ACQ``                O 6, G 5,  loop gains near 0.6, 0.5 and half a
                             T 1        skew code per window
 ``STEP_TRK``                O 8, G 7,

@@ -81,10 +81,10 @@ localparam integer LQ_TIC_STEP_OFFSET_LSB     = 0;
 localparam integer LQ_TIC_STEP_GAIN_LSB       = 4;
 localparam integer LQ_TIC_STEP_SKEW_LSB       = 8;
 
-localparam integer LQ_TIC_WINDOW_RESET        = 10;
+localparam integer LQ_TIC_WINDOW_RESET        = 7;
 localparam integer LQ_TIC_DECIMATE_RESET      = 64;
 localparam integer LQ_TIC_SETTLE_RESET        = 64;
-localparam [31:0]  LQ_TIC_PHASE_WINDOWS_RESET = 32'h0060_2010;
+localparam [31:0]  LQ_TIC_PHASE_WINDOWS_RESET = 32'h00FF_2010;
 localparam [31:0]  LQ_TIC_STEP_ACQ_RESET      = 32'h0000_0156;
 localparam [31:0]  LQ_TIC_STEP_TRK_RESET      = 32'h0000_0478;
 localparam integer LQ_TIC_MAX_STEP_RESET      = 8;

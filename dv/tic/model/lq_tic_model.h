@@ -90,10 +90,10 @@ constexpr uint32_t kIntMask         = 0x3F;
 
 // Register reset values
 constexpr uint32_t kCtrlReset         = kCtrlRun;
-constexpr uint32_t kWindowReset       = 10;
+constexpr uint32_t kWindowReset       = 7;
 constexpr uint32_t kDecimateReset     = 64;
 constexpr uint32_t kSettleReset       = 64;
-constexpr uint32_t kPhaseWindowsReset = 16 | (32 << 8) | (96 << 16);
+constexpr uint32_t kPhaseWindowsReset = 16 | (32 << 8) | (255 << 16);
 constexpr uint32_t kStepAcqReset      = 6 | (5 << 4) | (1 << 8);
 constexpr uint32_t kStepTrkReset      = 8 | (7 << 4) | (4 << 8);
 constexpr uint32_t kMaxStepReset      = 8;

@@ -327,8 +327,8 @@ void test_reset_timing() {
   check(driver.step().pready, "reset pready high from the third cycle");
 
   check_equal(driver.model.peek(kRegCtrl), kCtrlRun, "reset CTRL");
-  check_equal(driver.model.peek(kRegWindow), 10, "reset WINDOW");
-  check_equal(driver.model.peek(kRegPhaseWindows), 0x602010, "reset PHASE_WINDOWS");
+  check_equal(driver.model.peek(kRegWindow), 7, "reset WINDOW");
+  check_equal(driver.model.peek(kRegPhaseWindows), 0xFF2010, "reset PHASE_WINDOWS");
   check_equal(driver.model.peek(kRegStepAcq), 0x156, "reset STEP_ACQ");
   check_equal(driver.model.peek(kRegStepTrk), 0x478, "reset STEP_TRK");
   check_equal(driver.model.peek(kRegConfig), 4 | (8 << 16), "reset CONFIG");
