@@ -209,6 +209,7 @@ include dv/sd/detect/detect.mk
 include dv/tic/model/model.mk
 include dv/tic/tb/tic_tb.mk
 include dv/tic/unit/stats/stats.mk
+include dv/tic/targets/targets.mk
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
