@@ -1,16 +1,18 @@
 # ============================================================================
-# synth.mk : synthesis of both equalizer variants and Lorca-SD for ASAP7
+# synth.mk : synthesis of the equalizer, Lorca-SD and Lorca-TIC for ASAP7
 # ============================================================================
 
-ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_CORNER  ?= SS
-SYNTH_LANES   ?= 160
-SYNTH_TOPS    ?= $(TOPS) $(SD_TOP)
-SD_SYNTH_SIZE ?= 320/32/10
-SYNTH_LIBS     = $(foreach kind,AO INVBUF OA SIMPLE SEQ,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(kind)_RVT_$(SYNTH_CORNER)_nldm_2*.lib*))
-SYNTH_DONT_USE = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+ASAP7_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CORNER   ?= SS
+SYNTH_LANES    ?= 160
+SYNTH_TOPS     ?= $(TOPS) $(SD_TOP) $(TIC_TOP)
+SD_SYNTH_SIZE  ?= 320/32/10
+TIC_SYNTH_SIZE ?= 160/16
+SYNTH_LIBS      = $(foreach kind,AO INVBUF OA SIMPLE SEQ,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(kind)_RVT_$(SYNTH_CORNER)_nldm_2*.lib*))
+SYNTH_DONT_USE  = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 
-# Lorca-SD takes its own size, as LANES/BLOCK/ADAPT_LANES, and constraints
+# Lorca-SD and Lorca-TIC take their own sizes, as LANES/BLOCK/ADAPT_LANES and
+# LANES/SUBADCS, and constraints
 .PHONY: tool-synth
 tool-synth:
 	@mkdir -p $(BUILD)/synth
@@ -20,6 +22,9 @@ tool-synth:
 	  if [ $$top = $(SD_TOP) ]; then \
 	    set -- $$(echo $(SD_SYNTH_SIZE) | tr / ' '); \
 	    size="-G LANES=$$1 -G BLOCK=$$2 -G ADAPT_LANES=$$3"; sdc=syn/lq_sd.sdc; lanes=$$1; \
+	  elif [ $$top = $(TIC_TOP) ]; then \
+	    set -- $$(echo $(TIC_SYNTH_SIZE) | tr / ' '); \
+	    size="-G LANES=$$1 -G SUBADCS=$$2"; sdc=syn/lq_tic.sdc; lanes=$$1; \
 	  else \
 	    size="-G LANES=$(SYNTH_LANES)"; sdc=syn/lq_eq.sdc; lanes=$(SYNTH_LANES); \
 	  fi; \
