@@ -27,6 +27,8 @@ TIC_STATS_UNIT_FLAGS := --cc --exe --build -Wno-fatal -Wno-lint -Wno-style --ass
 # ----------------------------------------------------------------------------
 # Build, one binary per configuration: name, lanes, sub-ADCs
 # ----------------------------------------------------------------------------
+# The binary is touched because Verilator leaves it alone when only a file of
+# the list that the unit does not read has changed.
 define TIC_STATS_UNIT_RULE
 $(TIC_STATS_UNIT_DIR)/$(1)/tb_tic_stats: $(TIC_STATS_UNIT_DEPS)
 	@mkdir -p $(TIC_STATS_UNIT_DIR)/$(1)
@@ -36,6 +38,7 @@ $(TIC_STATS_UNIT_DIR)/$(1)/tb_tic_stats: $(TIC_STATS_UNIT_DEPS)
 	  $(abspath $(TIC_STATS_UNIT_RTL) $(TIC_STATS_UNIT_TB)) \
 	  > $(TIC_STATS_UNIT_DIR)/$(1).build.log 2>&1 \
 	  || { tail -n 20 $(TIC_STATS_UNIT_DIR)/$(1).build.log; exit 1; }
+	@touch $$@
 endef
 
 $(eval $(call TIC_STATS_UNIT_RULE,l160s16,160,16))
