@@ -267,6 +267,7 @@ module lq_coef (
   // ==========================================================================
   reg  [LQ_THRS_W-1:0] coef_active_thr;
   wire [  LQ_H1_W-1:0] coef_active_h1;
+  wire [LQ_OFFS_W-1:0] coef_active_off;
   wire [LQ_ADJS_W-1:0] coef_active_adj;
 
   always @(posedge clk) begin
@@ -289,14 +290,14 @@ module lq_coef (
     end
   end
 
-  assign coef_tag        = coef_commit_count[LQ_TAG_W-1:0];
+  assign coef_tag = coef_commit_count[LQ_TAG_W-1:0];
 
   // Set taken on the next load, for the recoded copies in the FFE
-  assign coef_load       = coef_cold || coef_apply;
+  assign coef_load = coef_cold || coef_apply;
   assign coef_next_coefs = coef_cold ? coef_cold_coefs : coef_pending_coefs;
   assign coef_next_gated = coef_cold ? {LQ_TAPS{1'b0}} : coef_pending_gated;
 
-  assign coef_set        = {coef_tag, coef_active_h1, coef_active_thr, coef_active_adj};
+  assign coef_set = {coef_tag, coef_active_h1, coef_active_off, coef_active_thr, coef_active_adj};
 
   // ==========================================================================
   // DFE tap and adjusted thresholds
@@ -305,13 +306,16 @@ module lq_coef (
     if (HAS_H1 != 0) begin : g_h1
       reg  [  LQ_H1_W-1:0] shadow_h1;
       reg  [  LQ_H1_W-1:0] pending_h1;
+      reg  [LQ_OFFS_W-1:0] pending_off;
       reg  [LQ_ADJS_W-1:0] pending_adj;
       reg  [  LQ_H1_W-1:0] active_h1;
+      reg  [LQ_OFFS_W-1:0] active_off;
       reg  [LQ_ADJS_W-1:0] active_adj;
       wire [ LQ_ADJ_W-1:0] h1_up_once;
       wire [ LQ_ADJ_W-1:0] h1_down_once;
       wire [ LQ_ADJ_W-1:0] h1_up_thrice;
       wire [ LQ_ADJ_W-1:0] h1_down_thrice;
+      wire [LQ_OFFS_W-1:0] commit_off;
       wire [LQ_ADJS_W-1:0] commit_adj;
       wire [LQ_ADJS_W-1:0] cold_adj;
 
@@ -328,7 +332,8 @@ module lq_coef (
       end
 
       // Offsets ceil(h1 * A) for A = -3, -1, +1, +3. z is an integer, so a
-      // compare with T_j + ceil(h1 * A) is exact.
+      // compare with T_j + ceil(h1 * A) is exact. The offsets travel with the
+      // set, and the DFE forms y_hat from them.
       lq_dfe_offset u_offset (
           .h1_value      (coef_shadow_h1),
           .h1_up_once    (h1_up_once),
@@ -336,6 +341,11 @@ module lq_coef (
           .h1_up_thrice  (h1_up_thrice),
           .h1_down_thrice(h1_down_thrice)
       );
+
+      assign commit_off[LQ_OFF_UP_ONCE*LQ_ADJ_W+:LQ_ADJ_W]     = h1_up_once;
+      assign commit_off[LQ_OFF_DOWN_ONCE*LQ_ADJ_W+:LQ_ADJ_W]   = h1_down_once;
+      assign commit_off[LQ_OFF_UP_THRICE*LQ_ADJ_W+:LQ_ADJ_W]   = h1_up_thrice;
+      assign commit_off[LQ_OFF_DOWN_THRICE*LQ_ADJ_W+:LQ_ADJ_W] = h1_down_thrice;
 
       for (thr = 0; thr < LQ_THR_N; thr = thr + 1) begin : g_adj
         wire [LQ_ADJ_W-1:0] base;
@@ -365,26 +375,32 @@ module lq_coef (
       always @(posedge clk) begin
         if (coef_accept) begin
           pending_h1  <= coef_shadow_h1;
+          pending_off <= commit_off;
           pending_adj <= commit_adj;
         end
       end
 
-      // The cold set has h1 = 0, so every adjusted threshold is T_j itself
+      // The cold set has h1 = 0, so every offset is 0 and every adjusted
+      // threshold is T_j itself
       always @(posedge clk) begin
         if (coef_cold) begin
           active_h1  <= {LQ_H1_W{1'b0}};
+          active_off <= {LQ_OFFS_W{1'b0}};
           active_adj <= cold_adj;
         end else if (coef_apply) begin
           active_h1  <= pending_h1;
+          active_off <= pending_off;
           active_adj <= pending_adj;
         end
       end
 
       assign coef_active_h1  = active_h1;
+      assign coef_active_off = active_off;
       assign coef_active_adj = active_adj;
     end else begin : g_no_h1
       assign coef_shadow_h1  = {LQ_H1_W{1'b0}};
       assign coef_active_h1  = {LQ_H1_W{1'b0}};
+      assign coef_active_off = {LQ_OFFS_W{1'b0}};
       assign coef_active_adj = {LQ_ADJS_W{1'b0}};
     end
   endgenerate

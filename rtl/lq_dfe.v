@@ -96,7 +96,7 @@ module lq_dfe #(
   // D1 : selection maps and picked lanes
   // ---------------------------------------------------------------------------
   wire [LQ_ADJS_W-1:0] set_adj_f1;
-  wire [  LQ_H1_W-1:0] set_h1_f1;
+  wire [LQ_OFFS_W-1:0] set_off_f1;
   wire [ LQ_TAG_W-1:0] set_tag_f1;
   wire [    BUS_W-1:0] map_f1;
   reg  [ PICK_Z_W-1:0] pick_z_f1;
@@ -105,13 +105,13 @@ module lq_dfe #(
   reg  [    BUS_W-1:0] dfe_map_d1;
   reg  [ LQ_TAG_W-1:0] dfe_tag_d1;
   reg  [ LQ_TAG_W-1:0] dfe_set_tag_d1;
-  reg  [  LQ_H1_W-1:0] dfe_h1_d1;
+  reg  [LQ_OFFS_W-1:0] dfe_off_d1;
   reg  [ PICK_Z_W-1:0] dfe_z_d1;
   reg  [    SEL_W-1:0] dfe_sel_d1;
   reg  [   LANE_W-1:0] dfe_mon_d1;
 
   assign set_adj_f1 = ffe_set_f1[LQ_SET_ADJ_LSB+:LQ_ADJS_W];
-  assign set_h1_f1  = ffe_set_f1[LQ_SET_H1_LSB+:LQ_H1_W];
+  assign set_off_f1 = ffe_set_f1[LQ_SET_OFF_LSB+:LQ_OFFS_W];
   assign set_tag_f1 = ffe_set_f1[LQ_SET_TAG_LSB+:LQ_TAG_W];
 
   genvar g;
@@ -162,7 +162,7 @@ module lq_dfe #(
       dfe_map_d1     <= map_f1;
       dfe_tag_d1     <= ffe_tag_f1;
       dfe_set_tag_d1 <= set_tag_f1;
-      dfe_h1_d1      <= set_h1_f1;
+      dfe_off_d1     <= set_off_f1;
       dfe_z_d1       <= pick_z_f1;
       dfe_sel_d1     <= adp_sel_f1;
       dfe_mon_d1     <= mon_lane_f1;
@@ -172,16 +172,16 @@ module lq_dfe #(
   // ---------------------------------------------------------------------------
   // D2 : first prefix levels
   // ---------------------------------------------------------------------------
-  wire [   BUS_W-1:0] prefix_d1;
+  wire [    BUS_W-1:0] prefix_d1;
 
-  reg                 dfe_valid_d2;
-  reg  [   BUS_W-1:0] dfe_prefix_d2;
-  reg  [LQ_TAG_W-1:0] dfe_tag_d2;
-  reg  [LQ_TAG_W-1:0] dfe_set_tag_d2;
-  reg  [ LQ_H1_W-1:0] dfe_h1_d2;
-  reg  [PICK_Z_W-1:0] dfe_z_d2;
-  reg  [   SEL_W-1:0] dfe_sel_d2;
-  reg  [  LANE_W-1:0] dfe_mon_d2;
+  reg                  dfe_valid_d2;
+  reg  [    BUS_W-1:0] dfe_prefix_d2;
+  reg  [ LQ_TAG_W-1:0] dfe_tag_d2;
+  reg  [ LQ_TAG_W-1:0] dfe_set_tag_d2;
+  reg  [LQ_OFFS_W-1:0] dfe_off_d2;
+  reg  [ PICK_Z_W-1:0] dfe_z_d2;
+  reg  [    SEL_W-1:0] dfe_sel_d2;
+  reg  [   LANE_W-1:0] dfe_mon_d2;
 
   lq_dfe_prefix #(
       .LANES      (LANES),
@@ -205,7 +205,7 @@ module lq_dfe #(
       dfe_prefix_d2  <= prefix_d1;
       dfe_tag_d2     <= dfe_tag_d1;
       dfe_set_tag_d2 <= dfe_set_tag_d1;
-      dfe_h1_d2      <= dfe_h1_d1;
+      dfe_off_d2     <= dfe_off_d1;
       dfe_z_d2       <= dfe_z_d1;
       dfe_sel_d2     <= dfe_sel_d1;
       dfe_mon_d2     <= dfe_mon_d1;
@@ -215,16 +215,16 @@ module lq_dfe #(
   // ---------------------------------------------------------------------------
   // D3 : remaining prefix levels
   // ---------------------------------------------------------------------------
-  wire [   BUS_W-1:0] prefix_d2;
+  wire [    BUS_W-1:0] prefix_d2;
 
-  reg                 dfe_valid_d3;
-  reg  [   BUS_W-1:0] dfe_prefix_d3;
-  reg  [LQ_TAG_W-1:0] dfe_tag_d3;
-  reg  [LQ_TAG_W-1:0] dfe_set_tag_d3;
-  reg  [ LQ_H1_W-1:0] dfe_h1_d3;
-  reg  [PICK_Z_W-1:0] dfe_z_d3;
-  reg  [   SEL_W-1:0] dfe_sel_d3;
-  reg  [  LANE_W-1:0] dfe_mon_d3;
+  reg                  dfe_valid_d3;
+  reg  [    BUS_W-1:0] dfe_prefix_d3;
+  reg  [ LQ_TAG_W-1:0] dfe_tag_d3;
+  reg  [ LQ_TAG_W-1:0] dfe_set_tag_d3;
+  reg  [LQ_OFFS_W-1:0] dfe_off_d3;
+  reg  [ PICK_Z_W-1:0] dfe_z_d3;
+  reg  [    SEL_W-1:0] dfe_sel_d3;
+  reg  [   LANE_W-1:0] dfe_mon_d3;
 
   lq_dfe_prefix #(
       .LANES      (LANES),
@@ -248,7 +248,7 @@ module lq_dfe #(
       dfe_prefix_d3  <= prefix_d2;
       dfe_tag_d3     <= dfe_tag_d2;
       dfe_set_tag_d3 <= dfe_set_tag_d2;
-      dfe_h1_d3      <= dfe_h1_d2;
+      dfe_off_d3     <= dfe_off_d2;
       dfe_z_d3       <= dfe_z_d2;
       dfe_sel_d3     <= dfe_sel_d2;
       dfe_mon_d3     <= dfe_mon_d2;
@@ -283,21 +283,6 @@ module lq_dfe #(
           map_entry(dfe_prefix_d3[lane_d3*MAP_W+:MAP_W], dfe_carry_d4);
     end
   end
-
-  // The rounded h1 offsets are registered to keep their adders out of the
-  // y_hat output path
-  wire [LQ_ADJ_W-1:0] up_once_d3;
-  wire [LQ_ADJ_W-1:0] down_once_d3;
-  wire [LQ_ADJ_W-1:0] up_thrice_d3;
-  wire [LQ_ADJ_W-1:0] down_thrice_d3;
-
-  lq_dfe_offset u_offset (
-      .h1_value      (dfe_h1_d3),
-      .h1_up_once    (up_once_d3),
-      .h1_down_once  (down_once_d3),
-      .h1_up_thrice  (up_thrice_d3),
-      .h1_down_thrice(down_thrice_d3)
-  );
 
   // Decision of the lane before each lane, the carry for lane 0
   assign before_d3 = {level_d3[0+:DEC_W-LQ_SYM_W], dfe_carry_d4};
@@ -345,10 +330,10 @@ module lq_dfe #(
       dfe_prev_d4        <= dfe_carry_d4;
       dfe_tag_d4         <= dfe_tag_d3;
       dfe_set_tag_d4     <= dfe_set_tag_d3;
-      dfe_up_once_d4     <= up_once_d3;
-      dfe_down_once_d4   <= down_once_d3;
-      dfe_up_thrice_d4   <= up_thrice_d3;
-      dfe_down_thrice_d4 <= down_thrice_d3;
+      dfe_up_once_d4     <= dfe_off_d3[LQ_OFF_UP_ONCE*LQ_ADJ_W+:LQ_ADJ_W];
+      dfe_down_once_d4   <= dfe_off_d3[LQ_OFF_DOWN_ONCE*LQ_ADJ_W+:LQ_ADJ_W];
+      dfe_up_thrice_d4   <= dfe_off_d3[LQ_OFF_UP_THRICE*LQ_ADJ_W+:LQ_ADJ_W];
+      dfe_down_thrice_d4 <= dfe_off_d3[LQ_OFF_DOWN_THRICE*LQ_ADJ_W+:LQ_ADJ_W];
       dfe_z_d4           <= dfe_z_d3;
       dfe_before_d4      <= pick_before_d3;
     end
@@ -372,8 +357,11 @@ module lq_dfe #(
   };
   assign dfe_yhat_d4 = yhat_d4;
 
-  // Thresholds belong to the slicer, and the h1 set tag is for the bound checker
-  wire    unused_d4 = ^{ffe_set_f1[LQ_SET_THR_LSB+:LQ_THRS_W], dfe_set_tag_d4};
+  // Thresholds belong to the slicer, h1 arrives as its offsets, and the set
+  // tag is for the bound checker
+  wire unused_d4 = ^{
+    ffe_set_f1[LQ_SET_THR_LSB+:LQ_THRS_W], ffe_set_f1[LQ_SET_H1_LSB+:LQ_H1_W], dfe_set_tag_d4
+  };
 
   integer slot_d4;
 

@@ -56,10 +56,20 @@ localparam integer LQ_COEFS_W      = LQ_TAPS * LQ_COEF_W;
 localparam integer LQ_THRS_W       = LQ_THR_N * LQ_THR_W;
 localparam integer LQ_ADJS_W       = LQ_ADJ_N * LQ_ADJ_W;
 
-// Set bundle carried with a word past the FFE: {tag, h1, thresholds, adjusted}
+// h1 offsets in z LSBs: ceil(h1), floor(h1), ceil(3 h1), floor(3 h1)
+localparam integer LQ_OFF_UP_ONCE     = 0;
+localparam integer LQ_OFF_DOWN_ONCE   = 1;
+localparam integer LQ_OFF_UP_THRICE   = 2;
+localparam integer LQ_OFF_DOWN_THRICE = 3;
+localparam integer LQ_OFF_N           = 4;
+localparam integer LQ_OFFS_W          = LQ_OFF_N * LQ_ADJ_W;
+
+// Set bundle carried with a word past the FFE:
+// {tag, h1, offsets, thresholds, adjusted}
 localparam integer LQ_SET_ADJ_LSB  = 0;
 localparam integer LQ_SET_THR_LSB  = LQ_SET_ADJ_LSB + LQ_ADJS_W;
-localparam integer LQ_SET_H1_LSB   = LQ_SET_THR_LSB + LQ_THRS_W;
+localparam integer LQ_SET_OFF_LSB  = LQ_SET_THR_LSB + LQ_THRS_W;
+localparam integer LQ_SET_H1_LSB   = LQ_SET_OFF_LSB + LQ_OFFS_W;
 localparam integer LQ_SET_TAG_LSB  = LQ_SET_H1_LSB + LQ_H1_W;
 localparam integer LQ_SET_W        = LQ_SET_TAG_LSB + LQ_TAG_W;
 

@@ -66,6 +66,26 @@ module lq_coef_sva #(
   assign accept = reg_commit || (adp_commit && !ing_los && (!coef_pending || ing_valid_i1));
   assign active = {coef_set, coef_gated, coef_coefs};
 
+  // Offsets of a set against its own h1, at the scale of h1
+  function automatic logic offsets_match(logic [LQ_SET_W-1:0] set);
+    int h1;
+    int offset;
+    int amplitude;
+    int gap;
+    h1            = int'($signed(set[LQ_SET_H1_LSB+:LQ_H1_W]));
+    offsets_match = 1'b1;
+    for (int k = 0; k < LQ_OFF_N; k++) begin
+      offset    = int'($signed(set[LQ_SET_OFF_LSB+k*LQ_ADJ_W+:LQ_ADJ_W]));
+      amplitude = (k == LQ_OFF_UP_ONCE || k == LQ_OFF_DOWN_ONCE) ? 1 : 3;
+      gap       = offset * (1 << LQ_H1_FRAC) - h1 * amplitude;
+      if (k == LQ_OFF_UP_ONCE || k == LQ_OFF_UP_THRICE) begin
+        offsets_match &= (gap >= 0) && (gap < (1 << LQ_H1_FRAC));
+      end else begin
+        offsets_match &= (gap <= 0) && (gap > -(1 << LQ_H1_FRAC));
+      end
+    end
+  endfunction
+
   // The set registers are loaded during reset and again on the edge that
   // ends the first cycle after it, so both of those changes are allowed.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,6 +140,18 @@ module lq_coef_sva #(
         accepted
     );
 
+  // The offsets are committed with h1, so the set never holds those of another h1
+  if (DFE != 0) begin : g_dfe
+    a_offsets_of_h1 :
+    assert property (@(posedge clk) disable iff (!rst_n) offsets_match(coef_set))
+    else
+      $error(
+          "set offsets %h differ from ceil and floor of h1 %0d times 1 and 3",
+          coef_set[LQ_SET_OFF_LSB+:LQ_OFFS_W],
+          $signed(coef_set[LQ_SET_H1_LSB+:LQ_H1_W])
+      );
+  end
+
   a_change_on_word :
   assert property (@(posedge clk) disable iff (!rst_n) (active != active_last) |-> change_allowed)
   else $error("active set changed on an edge without a word leaving I1");
@@ -131,8 +163,8 @@ module lq_coef_sva #(
     a_no_h1 :
     assert property (@(posedge clk) disable iff (!rst_n)
         coef_shadow_h1 == '0 && coef_set[LQ_SET_H1_LSB+:LQ_H1_W] == '0 &&
-        coef_set[LQ_SET_ADJ_LSB+:LQ_ADJS_W] == '0)
-    else $error("h1 or adjusted thresholds not zero in a build without DFE");
+        coef_set[LQ_SET_OFF_LSB+:LQ_OFFS_W] == '0 && coef_set[LQ_SET_ADJ_LSB+:LQ_ADJS_W] == '0)
+    else $error("h1, its offsets or adjusted thresholds not zero in a build without DFE");
   end
 
 endmodule

@@ -183,6 +183,29 @@ module lq_dfe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ffe_valid_f1 |-> ffe_set_f1[LQ_SET_TAG_LSB+:LQ_TAG_W] == ffe_tag_f1);
 
+  // The offsets that y_hat takes are those of the word's own h1
+  function automatic logic offsets_match(logic [LQ_SET_W-1:0] set);
+    int h1;
+    int offset;
+    int amplitude;
+    int gap;
+    h1            = int'($signed(set[LQ_SET_H1_LSB+:LQ_H1_W]));
+    offsets_match = 1'b1;
+    for (int k = 0; k < LQ_OFF_N; k++) begin
+      offset    = int'($signed(set[LQ_SET_OFF_LSB+k*LQ_ADJ_W+:LQ_ADJ_W]));
+      amplitude = (k == LQ_OFF_UP_ONCE || k == LQ_OFF_DOWN_ONCE) ? 1 : 3;
+      gap       = offset * (1 << LQ_H1_FRAC) - h1 * amplitude;
+      if (k == LQ_OFF_UP_ONCE || k == LQ_OFF_UP_THRICE) begin
+        offsets_match &= (gap >= 0) && (gap < (1 << LQ_H1_FRAC));
+      end else begin
+        offsets_match &= (gap <= 0) && (gap > -(1 << LQ_H1_FRAC));
+      end
+    end
+  endfunction
+
+  a_set_offsets_d1 :
+  assert property (@(posedge clk) disable iff (!rst_n) ffe_valid_f1 |-> offsets_match(ffe_set_f1));
+
   a_set_tag_d4 :
   assert property (@(posedge clk) disable iff (!rst_n) dfe_valid_d4 |-> dfe_set_tag_d4 == dfe_tag_d4);
 

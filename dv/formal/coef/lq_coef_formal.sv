@@ -163,6 +163,26 @@ module lq_coef_formal (
     end
   endfunction
 
+  // offset is ceil (round_up) or floor of h1 * amplitude in whole z LSBs
+  function automatic offset_exact(input [LQ_ADJ_W-1:0] offset, input [LQ_H1_W-1:0] h1,
+                                  input integer amplitude, input integer round_up);
+    integer gap;
+    begin
+      gap = $signed(offset) * (1 << LQ_H1_FRAC) - $signed(h1) * amplitude;
+      if (round_up != 0) offset_exact = (gap >= 0) && (gap < (1 << LQ_H1_FRAC));
+      else offset_exact = (gap <= 0) && (gap > -(1 << LQ_H1_FRAC));
+    end
+  endfunction
+
+  function automatic offsets_exact(input [LQ_OFFS_W-1:0] offsets, input [LQ_H1_W-1:0] h1);
+    begin
+      offsets_exact = offset_exact(offsets[LQ_OFF_UP_ONCE*LQ_ADJ_W+:LQ_ADJ_W], h1, 1, 1) &&
+          offset_exact(offsets[LQ_OFF_DOWN_ONCE*LQ_ADJ_W+:LQ_ADJ_W], h1, 1, 0) &&
+          offset_exact(offsets[LQ_OFF_UP_THRICE*LQ_ADJ_W+:LQ_ADJ_W], h1, 3, 1) &&
+          offset_exact(offsets[LQ_OFF_DOWN_THRICE*LQ_ADJ_W+:LQ_ADJ_W], h1, 3, 0);
+    end
+  endfunction
+
   // ==========================================================================
   // Expected pending set and commit count
   // ==========================================================================
@@ -231,9 +251,13 @@ module lq_coef_formal (
         end
       end
 
+      // The h1 offsets carried for the DFE belong to the h1 of their own set
+      assert (offsets_exact(coef_set[LQ_SET_OFF_LSB+:LQ_OFFS_W], coef_set[LQ_SET_H1_LSB+:LQ_H1_W]));
+
       // Lemmas: the pending registers hold the expected set and its own
-      // adjusted thresholds
+      // adjusted thresholds and offsets
       if (coef_pending && !u_dut.coef_cold) begin
+        assert (offsets_exact(u_dut.g_h1.pending_off, u_dut.g_h1.pending_h1));
         assert ({u_dut.coef_pending_coefs, u_dut.coef_pending_gated, u_dut.coef_pending_thr,
                  u_dut.g_h1.pending_h1} == expect_set);
         for (level = 0; level < LQ_LEVELS; level = level + 1) begin

@@ -17,15 +17,14 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-lanes8: read_slang -I. --top lq_dfe_formal -G LANES=8 lq_dfe.v lq_dfe_map.v lq_dfe_offset.v lq_dfe_compose.v lq_dfe_prefix.v lq_dfe_ref.v lq_dfe_formal.sv
-lanes20: read_slang -I. --top lq_dfe_formal -G LANES=20 lq_dfe.v lq_dfe_map.v lq_dfe_offset.v lq_dfe_compose.v lq_dfe_prefix.v lq_dfe_ref.v lq_dfe_formal.sv
+lanes8: read_slang -I. --top lq_dfe_formal -G LANES=8 lq_dfe.v lq_dfe_map.v lq_dfe_compose.v lq_dfe_prefix.v lq_dfe_ref.v lq_dfe_formal.sv
+lanes20: read_slang -I. --top lq_dfe_formal -G LANES=20 lq_dfe.v lq_dfe_map.v lq_dfe_compose.v lq_dfe_prefix.v lq_dfe_ref.v lq_dfe_formal.sv
 prep -top lq_dfe_formal
 
 [files]
 rtl/include/lq_defs.vh
 rtl/lq_dfe.v
 rtl/lq_dfe_map.v
-rtl/lq_dfe_offset.v
 rtl/lq_dfe_compose.v
 rtl/lq_dfe_prefix.v
 dv/formal/dfe/lq_dfe_ref.v

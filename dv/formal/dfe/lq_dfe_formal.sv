@@ -95,6 +95,31 @@ module lq_dfe_formal #(
     end
   end
 
+  // The set's offsets are ceil and floor of its h1 times 1 and 3, as the
+  // coefficient proof shows for every set that leaves lq_coef. h1 and the
+  // adjusted thresholds stay free.
+  function automatic offset_exact(input [LQ_ADJ_W-1:0] offset, input [LQ_H1_W-1:0] h1,
+                                  input integer amplitude, input integer round_up);
+    integer gap;
+    begin
+      gap = $signed(offset) * (1 << LQ_H1_FRAC) - $signed(h1) * amplitude;
+      if (round_up != 0) offset_exact = (gap >= 0) && (gap < (1 << LQ_H1_FRAC));
+      else offset_exact = (gap <= 0) && (gap > -(1 << LQ_H1_FRAC));
+    end
+  endfunction
+
+  wire [LQ_H1_W-1:0] set_h1 = ffe_set_f1[LQ_SET_H1_LSB+:LQ_H1_W];
+  wire [LQ_OFFS_W-1:0] set_off = ffe_set_f1[LQ_SET_OFF_LSB+:LQ_OFFS_W];
+
+  always @* begin
+    if (ffe_valid_f1) begin
+      assume (offset_exact(set_off[LQ_OFF_UP_ONCE*LQ_ADJ_W+:LQ_ADJ_W], set_h1, 1, 1));
+      assume (offset_exact(set_off[LQ_OFF_DOWN_ONCE*LQ_ADJ_W+:LQ_ADJ_W], set_h1, 1, 0));
+      assume (offset_exact(set_off[LQ_OFF_UP_THRICE*LQ_ADJ_W+:LQ_ADJ_W], set_h1, 3, 1));
+      assume (offset_exact(set_off[LQ_OFF_DOWN_THRICE*LQ_ADJ_W+:LQ_ADJ_W], set_h1, 3, 0));
+    end
+  end
+
   // Outputs against the recursion
   always @* begin
     assert (dfe_valid_d4 == ref_valid);

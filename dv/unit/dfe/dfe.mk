@@ -11,7 +11,6 @@ DFE_UNIT_JOBS  ?= 3
 
 DFE_UNIT_SRC := rtl/lq_dfe.v \
                 rtl/lq_dfe_map.v \
-                rtl/lq_dfe_offset.v \
                 rtl/lq_dfe_compose.v \
                 rtl/lq_dfe_prefix.v \
                 rtl/sva/lq_dfe_sva.sv \

@@ -157,7 +157,11 @@ module tb_lq_dfe #(
     for (int j = 0; j < LQ_THR_N; j++) begin
       bundle[LQ_SET_THR_LSB+j*LQ_THR_W+:LQ_THR_W] = LQ_THR_W'(set_thr[j]);
     end
-    bundle[LQ_SET_H1_LSB+:LQ_H1_W]   = LQ_H1_W'(set_h1);
+    bundle[LQ_SET_OFF_LSB+LQ_OFF_UP_ONCE*LQ_ADJ_W+:LQ_ADJ_W] = LQ_ADJ_W'(h1_ceil(set_h1, 1));
+    bundle[LQ_SET_OFF_LSB+LQ_OFF_DOWN_ONCE*LQ_ADJ_W+:LQ_ADJ_W] = LQ_ADJ_W'(-h1_ceil(set_h1, -1));
+    bundle[LQ_SET_OFF_LSB+LQ_OFF_UP_THRICE*LQ_ADJ_W+:LQ_ADJ_W] = LQ_ADJ_W'(h1_ceil(set_h1, 3));
+    bundle[LQ_SET_OFF_LSB+LQ_OFF_DOWN_THRICE*LQ_ADJ_W+:LQ_ADJ_W] = LQ_ADJ_W'(-h1_ceil(set_h1, -3));
+    bundle[LQ_SET_H1_LSB+:LQ_H1_W] = LQ_H1_W'(set_h1);
     bundle[LQ_SET_TAG_LSB+:LQ_TAG_W] = LQ_TAG_W'(set_tag);
     return bundle;
   endfunction
