@@ -161,7 +161,7 @@ make pnr          # layout of both equalizer variants at 20 lanes, netlist check
 Every build goes into `build/`. Each test program ends with a line
 `N passed, N failed`. Continuous integration runs `.ci/run`, which calls
 `make lint test elab formal mutants coverage sd_coverage converge20 swing20
-toggles20 sd_detect32` and sums the results. A known failure, listed in the
+toggles20 sd_detect32 tic_acquire32` and sums the results. A known failure, listed in the
 datasheet's known issues, is printed as `KNOWN` and counted neither as passed
 nor as failed. `make test` runs the equalizer at 20 lanes (the DFE unit
 bench also at 8) and lq_sd at 32, 8 and 40 lanes. `test-full`, `converge`,
