@@ -21,13 +21,13 @@ endif
 # Shipped size, run by make test-full
 SD_TB_FULL_CONFIGS ?= sd320
 
-# The harness and model are compiled at -O0. At -O1 one combinational
-# function of the sd40 model takes about 16 minutes to compile, while at -O0
-# a seed of sd40 runs in about 80 s.
-SD_TB_OPT      ?= -O0
+# Verilated functions are split at 2000 statements. Left whole, one
+# combinational function of the sd40 model took about 16 minutes to compile
+# at -O1. The code that runs once at start-up is compiled at -O0.
+SD_TB_OPT      ?= -O1
 SD_TB_VFLAGS   := --cc --prefix Vtop --assert --x-initial unique --x-assign unique \
-                  -Wno-fatal -Wno-lint -Wno-style -Irtl/include
-SD_TB_MKFLAGS  := OPT_FAST=$(SD_TB_OPT) OPT_SLOW=$(SD_TB_OPT) OPT_GLOBAL=$(SD_TB_OPT) \
+                  --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style -Irtl/include
+SD_TB_MKFLAGS  := OPT_FAST=$(SD_TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SD_TB_OPT) \
                   VM_PARALLEL_BUILDS=1
 SD_TB_CXXFLAGS := $(SD_TB_OPT) -std=c++17 -Wall -Wno-unused-parameter -faligned-new \
                   -I$(SD_TB_SRC) -Idv/sd/model -isystem $(SD_TB_ROOT)/include \
