@@ -39,6 +39,55 @@ mut_top_build:
 mut_top:
 	@$(MAKE) --no-print-directory tb_test TB_CONFIGS="ffe20 dfe20" TB_SEEDS=1 TB_RUN_ARGS=--stop-on-fail
 
+# ----------------------------------------------------------------------------
+# Surviving faults proved equivalent
+# ----------------------------------------------------------------------------
+# Each row of the table is applied to a copy of rtl/, and its unit is proved
+# equal to the unmutated one by eqy at every lane count of the row. The unit
+# is read with the files that carry its name. A proof that does not end in
+# time, or cannot run, fails.
+MUT_EQUIV_TABLE   := dv/mutants/equiv.tsv
+MUT_EQUIV_IDS     ?= $(shell cut -f1 $(MUT_EQUIV_TABLE) | grep -E '^M[0-9]+$$')
+MUT_EQUIV_DIR      = $(abspath $(BUILD))/mut_equiv
+MUT_EQUIV_JOBS    ?= 3
+MUT_EQUIV_TIMEOUT ?= 3600
+EQY               ?= eqy
+
+.PHONY: mut_equiv
+
+mut_equiv:
+	@status=0; \
+	for id in $(MUT_EQUIV_IDS); do \
+	  row=$$(grep -P "^$$id\t" $(MUTANT_TABLE)); \
+	  unit=$$(grep -P "^$$id\t" $(MUT_EQUIV_TABLE) | cut -f2); \
+	  lanes=$$(grep -P "^$$id\t" $(MUT_EQUIV_TABLE) | cut -f3); \
+	  if [ -z "$$row" ] || [ -z "$$unit" ] || [ -z "$$lanes" ]; then \
+	    echo "FAIL mut_equiv $$id: not in both tables"; status=1; continue; \
+	  fi; \
+	  file=$$(echo "$$row" | cut -f2); line=$$(echo "$$row" | cut -f3); \
+	  old=$$(echo "$$row" | cut -f6); new=$$(echo "$$row" | cut -f7); \
+	  dir=$(MUT_EQUIV_DIR)/$$id; \
+	  rm -rf $$dir; mkdir -p $$dir; cp -r rtl $$dir/; \
+	  if ! python3 dv/mutants/apply.py $$dir/$$file "$$line" "$$old" "$$new"; then \
+	    echo "FAIL mut_equiv $$id: line $$file:$$line no longer holds the drawn text"; status=1; continue; \
+	  fi; \
+	  gold_files=$$(ls $(CURDIR)/rtl/$$unit.v $(CURDIR)/rtl/$${unit}_*.v 2>/dev/null | tr '\n' ' '); \
+	  gate_files=$$(ls $$dir/rtl/$$unit.v $$dir/rtl/$${unit}_*.v 2>/dev/null | tr '\n' ' '); \
+	  for count in $$lanes; do \
+	    job=$$dir/lanes$$count; \
+	    sed -e "s|@GOLD@|$(CURDIR)/rtl|g" -e "s|@GATE@|$$dir/rtl|g" -e "s|@LANES@|$$count|g" \
+	      -e "s|@TOP@|$$unit|g" -e "s|@GOLD_FILES@|$$gold_files|" -e "s|@GATE_FILES@|$$gate_files|" \
+	      dv/mutants/equiv.eqy > $$job.eqy; \
+	    if (cd $$dir && timeout $(MUT_EQUIV_TIMEOUT) $(EQY) -f -j $(MUT_EQUIV_JOBS) lanes$$count.eqy \
+	          > $$job.log 2>&1) && grep -q 'Successfully proved designs equivalent' $$job.log; then \
+	      echo "PASS mut_equiv $$id $$unit LANES=$$count: proved equivalent"; \
+	    else \
+	      echo "FAIL mut_equiv $$id $$unit LANES=$$count: not proved (see $$job.log)"; status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
+
 # Second draw, over the units added after the first one
 MUTANT_SEED_2  ?= lorca-eq-2
 MUTANT_COUNT_2 ?= 10

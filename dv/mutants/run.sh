@@ -7,6 +7,7 @@ root=$(pwd)
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 known=${MUTANT_KNOWN:-dv/mutants/known.tsv}
+equiv=${MUTANT_EQUIV:-dv/mutants/equiv.tsv}
 build=$root/${BUILD:-build}
 work=$build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
@@ -103,8 +104,15 @@ run_one() {
     cat "$dir/stage.log" >>"$log"
   done
 
+  # A survivor listed as equivalent passes only when its proof passes now
   if grep -q "^$id	" "$waivers" 2>/dev/null; then
     echo "PASS mutant $id survived $test, waived"
+  elif grep -q "^$id	" "$equiv" 2>/dev/null; then
+    if make -C "$root" --no-print-directory BUILD="$build" MUT_EQUIV_IDS="$id" mut_equiv >"$work/$id.equiv.log" 2>&1; then
+      echo "PASS mutant $id survived $test, proved equivalent (see $work/$id.equiv.log)"
+    else
+      echo "FAIL mutant $id survived $test, equivalence not proved (see $work/$id.equiv.log)"
+    fi
   elif grep -q "^$id	" "$known" 2>/dev/null; then
     echo "KNOWN mutant $id survived $test, listed in the known issues"
   else
@@ -113,7 +121,7 @@ run_one() {
   rm -rf "$dir"
 }
 export -f run_one seed_build seed_folder
-export root build work waivers known
+export root build work waivers known equiv
 
 # ----------------------------------------------------------------------------
 # All rows
