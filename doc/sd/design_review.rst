@@ -66,7 +66,8 @@ tests are those of `Verification <verification.rst>`__, and each runs at 320,
      - One level per stage, latency 10 plus the tail cycle against a limit of
        12 (`Design <design.rst>`__, section 3).
      - ``sd4_latency`` at 320 and 32 lanes, ``make synth`` at 320 lanes
-       (`Results <results.rst>`__).
+       and ``make pnr`` at 32 lanes (`Results <results.rst>`__, sections 3
+       and 4).
    * - SD5
      - medium
      - Lanes r + j x LANES / 10 at 32 lanes never adapt lanes 15 and 31 and

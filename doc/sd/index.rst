@@ -23,15 +23,28 @@ Document                                Contents
                                         units, cost
 `Interface <interface.rst>`__           ports, stream, detection arithmetic,
                                         adaptation, monitor, resets, register map
-`Results <results.rst>`__               detection targets, latency, synthesis
+`Results <results.rst>`__               detection targets, latency, synthesis,
+                                        layout
 `Verification <verification.rst>`__     models, stimuli, tests, proofs, mutants,
-                                        coverage
+                                        coverage, netlist checks
 `Design review <design_review.rst>`__   review findings and their coverage
 `Known issues <known_issues.rst>`__     checks not run, open failures,
                                         limitations
 ======================================  ============================================
 
-2. Register header
+2. Release
+==========
+
+This datasheet describes version 1.0 (``VERSION`` major 1, minor 0). At 320
+lanes every detection target with an operating point is met and synthesis
+meets the clock at the slow corner by its estimate. At 32 lanes the block is
+laid out whole with every net routed, no router DRC violation and no
+negative setup or hold slack at either corner, and its routed netlist is
+proved equal to the RTL (`Results <results.rst>`__). The 2 km stimulus, which
+has no operating point, the undecided serial-recursion proof and the checks
+that were not run are listed in `Known issues <known_issues.rst>`__.
+
+3. Register header
 ==================
 
 Software sees the block through ``sw/lq_sd_regs.h``, generated from

@@ -5,11 +5,20 @@
 1. Checks not run
 =================
 
-``make pnr`` has not been run on Lorca-SD, so the block has no layout at 32
-lanes, no routed-netlist equivalence proof and no netlist test. The timing
-figure at 320 lanes is the synthesis estimate at the slow corner (`Results
-<results.rst>`__). ``make sd_detect`` and ``make synth`` run outside the
-per-landing checks.
+The block is laid out at 32 lanes only, so the timing figure at 320 lanes
+is the synthesis estimate at the slow corner (`Results <results.rst>`__,
+section 3). ``make pnr``, ``make sd_detect`` and ``make synth`` run outside
+the per-landing checks. For version 1.0 ``make pnr`` was run with
+``PNR_TOPS=lq_sd``, so the equalizer layouts of the same target were not run
+with it.
+
+The netlist test runs one test (``stream_random``) on one seed, without the
+bound checkers. The first equivalence step cuts the design at the two reset
+synchronizers and takes their outputs as inputs free of pulses. Each output
+comes from a flip-flop through one inverter in ``lq_reset_sync``, which no
+tool checks. The synchronizer is proved on its own, register by register,
+and recovery and removal at the clear pins are timed by the layout's
+sign-off analysis at both corners.
 
 2. Open failures
 ================

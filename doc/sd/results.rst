@@ -38,7 +38,9 @@ references settle within one LSB of the grid, so its ratio of 1.147 comes
 from the windowed decision itself.
 
 The following table gives the ratios at 320 lanes, measured by ``make
-sd_detect``.
+sd_detect`` on the version 1.0 RTL. Every error rate is the same as on the
+RTL before the PRBS checker fix and the rewrite of the pick function and the
+monitor's sum tree.
 
 =========  =======  ========  =========  ======  =========  ======
 Stimulus   Precode  Serial    Frozen     Ratio   Adaptive   Ratio
@@ -72,27 +74,100 @@ compared with the model on continuous and gapped streams.
 ============
 
 ``make synth SYNTH_TOPS=lq_sd`` synthesizes the block at 320 lanes with the
-ASAP7 RVT slow-corner libraries and a clock of 3.012 ns. The results are
-given in the following table. They, and the 320-lane detection runs of
-section 1, were measured before the PRBS checker fix and the rewrite of the
-pick function and the monitor's sum tree, which change no decision.
+ASAP7 RVT slow-corner libraries and a clock of 3.012 ns. The results on the
+version 1.0 RTL are given in the following table.
 
 =======================  ====================================================
 Quantity                 Value
 =======================  ====================================================
-Cells                    1,499,727
+Cells                    1,497,175
 Flip-flops               134,824
-Cell area                191,922 um2
-Setup slack              +10 ps (estimate with wires, clock tree and port
+Cell area                191,784 um2
+Setup slack              +91 ps (estimate with wires, clock tree and port
                          buffers)
-Worst path               PRBS31 enable to the PRBS error count
+Worst path               ``paddr`` to ``prdata``, the register read between
+                         the port delays
 =======================  ====================================================
 
 The span tree's level-1 sums take about 21 % of the gates and the 5,120
-branch-metric squares about 18 %, by the synthesis tool's own count. The
-block was not laid out (`Known issues <known_issues.rst>`__).
+branch-metric squares about 18 %, by the synthesis tool's own count. Against
+the RTL before the PRBS checker fix and the rewrite of the pick function and
+the monitor's sum tree, the block has 2,552 fewer cells and the same
+flip-flops. The full-size block is not laid out, so its slack remains an
+estimate (`Known issues <known_issues.rst>`__).
 
-4. Checks
+4. Layout at 32 lanes
+=====================
+
+The block is placed and routed whole at LANES 32, BLOCK 32 and ADAPT_LANES 8
+by ``make pnr`` (``make pnr PNR_TOPS=lq_sd`` for this block alone). This size
+keeps the full 16-step span tree of the shipped block. The layout settings
+are those of the equalizer (``syn/pnr/config.mk``), with the block's own size
+and constraints (``syn/lq_sd.sdc``). The netlist is synthesized for the ASAP7
+RVT cells at the slow corner and taken through the OpenROAD flow scripts to
+a routed and filled layout. The core is filled to 50 %, and the die is a
+square of 210.8 um.
+
+4.1 Constraints
+---------------
+
+The clock is 3012 ps (332.03 MHz), with an uncertainty of 60 ps for setup and
+20 ps for hold. Every input but ``clk`` and every output has a maximum delay
+of 753 ps (a quarter of the period) and a minimum delay of 20 ps. ``rst_n`` is
+not timed at the port, because it is released through the two reset
+synchronizers, whose outputs are timed for recovery and removal. This false
+path is the only timing exception. Timing is signed off after extraction at
+the slow (WC, ASAP7 SS libraries) and the fast corner (BC, ASAP7 FF
+libraries).
+
+4.2 Results
+-----------
+
+A layout passes when every net is routed, the router reports no DRC
+violation and no setup or hold slack is negative at either corner. The
+following table gives the results of ``make pnr PNR_TOPS=lq_sd`` on the
+version 1.0 RTL. Slacks are in ps. Cells are logic cells without fill and tap
+cells, and the cells and registers after synthesis leave out the two reset
+synchronizers, which are synthesized alone.
+
+=========================  ================
+Figure                     ``lq_sd``, 32
+=========================  ================
+Cells after synthesis      162,349
+Registers                  16,986
+Cells after routing        180,798
+Cell area (um2)            22,812.0
+Setup slack, WC            217.3
+Hold slack, WC             39.1
+Setup slack, BC            850.2
+Hold slack, BC             8.9
+Router DRC violations      0
+Unrouted nets              0
+Synchronizer alone         proved
+RTL to synthesized         proved
+Synthesized to routed      proved
+Netlist reset from X       pass
+Netlist test               pass
+=========================  ================
+
+The latest path at WC runs from ``paddr`` to ``prdata``, the register read
+between the two port delays, as in the 320-lane synthesis. The tightest hold
+paths run between neighbouring stages of the adaptation's delay line, which
+carries the samples and step of each update word. Timing closed without a
+change to the RTL.
+
+The routed netlist is checked against the RTL in the two steps of the
+equalizer's flow, both with the equivalence tool's rule against pulses on
+clock and clear nets (`Verification <verification.rst>`__, section 8). The
+first step, the synthesized netlist against the RTL with both cut at the two
+reset synchronizers, took 155 s and 3.7 GB with five threads (400 s on a
+loaded machine). The synchronizer alone took 2 s, and the routed against the
+synthesized netlist 10 s. The netlist test is ``stream_random`` of the
+top-level harness in the ``sd32`` configuration, run on the synthesized
+netlist against the model. Two runs of ``make pnr PNR_TOPS=lq_sd`` on the
+same RTL gave the same figures.
+
+5. Checks
 =========
 
 The per-landing checks gave the results in the following table on the

@@ -222,3 +222,40 @@ run starts from the reset references with adaptation on. Both are compared
 with the serial detector on the same samples and window. A case whose serial
 error rate is not within a factor of two of 1e-4 has no operating point, and
 its lines are marked as such.
+
+8. Netlist checks
+=================
+
+``make pnr`` checks the netlists of the block at LANES 32, BLOCK 32 and
+ADAPT_LANES 8, as listed in the following table. Every step that cannot run
+counts as failed, and the target ends with ``N passed, N failed``.
+
+=========================  ==============================================================
+Check                      Pass criterion
+=========================  ==============================================================
+Layout                     every net routed, no router DRC violation, no negative setup
+                           or hold slack at the WC and BC corners
+                           (``syn/pnr/pnr_check.py`` on the flow's reports)
+Reset synchronizer         equivalence tool, ``lq_reset_sync`` against its RTL,
+                           register by register
+RTL to synthesized         equivalence tool, the synthesized netlist can replace the
+                           RTL reference from a reset of eight clocks (registers
+                           free, RTL registers without reset in whatever power-up
+                           state serves), guided by the synthesis stages, both cut
+                           at ``u_reset_sync`` and ``u_dp_reset_sync``
+Synthesized to routed      equivalence tool, register by register
+Reset from X               ``syn/lq_sd_gate_reset_tb.v`` on the synthesized netlist in
+                           the second simulator, every flop unknown at the start,
+                           ``dec_valid``, ``pready``, ``pslverr`` and ``prdata`` (idle
+                           bus) known for 64 cycles after the release
+Netlist test               ``stream_random`` of the top-level harness (``sd32``) on the
+                           synthesized netlist in the second simulator, against the
+                           model, seed 1
+=========================  ==============================================================
+
+Every equivalence step runs with the tool's rule against pulses on clock
+and clear nets. The first step takes the synchronizer outputs as inputs free
+of pulses, as the equalizer's flow does, because the tool finds no partner
+of its own for a synchronizer output that drives clears when registers are
+free (`Known issues <known_issues.rst>`__, section 1). The netlist test runs
+without the bound checkers, which name RTL signals.
