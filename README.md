@@ -152,7 +152,8 @@ make sd_detect    # lq_sd detection targets, 320 lanes
 make sd_detect32  # lq_sd detection targets, 32 lanes
 make sd_noise_gen # lq_sd noise levels of the detection stimuli (generator)
 make synth        # synthesis for ASAP7: equalizer at 160 lanes, lq_sd at 320
-make pnr          # layout of both equalizer variants at 20 lanes, netlist checks
+make pnr          # layout of both equalizer variants at 20 lanes and lq_sd at 32,
+                  # netlist checks (PNR_TOPS=lq_sd for lq_sd alone)
 ```
 
 `make pnr` needs the OpenROAD flow scripts with the ASAP7 platform in
@@ -166,8 +167,9 @@ datasheet's known issues, is printed as `KNOWN` and counted neither as passed
 nor as failed. `make test` runs the equalizer at 20 lanes (the DFE unit
 bench also at 8) and lq_sd at 32, 8 and 40 lanes. `test-full`, `converge`,
 `swing`, `curve`, `toggles`, `sd_detect` and `synth` run outside it at the
-shipped sizes of 160 and 320 lanes, and `pnr` runs outside it at 20 lanes,
-the reduced size at which both equalizer variants are laid out whole.
+shipped sizes of 160 and 320 lanes, and `pnr` runs outside it at 20 lanes
+for both equalizer variants and at 32 lanes for lq_sd, the reduced sizes at
+which the blocks are laid out whole.
 
 ## Documents
 
@@ -237,13 +239,16 @@ make target that measured it and the lane count.
 | Line and branch coverage of the lq_sd RTL, 32 and 8 lanes | `make sd_coverage`      | 100 % and 100 % (limit 90 %), 29 of 29 cover points               |
 | Detection, frozen and adaptive, 32 lanes              | `make sd_detect32`          | 12 of 12 runs meet the targets, ratios 0.995 to 1.242; 2 km has no operating point (4 known) |
 | Detection, frozen and adaptive, 320 lanes             | `make sd_detect`            | 12 of 12 runs meet the targets, ratios 0.985 to 1.190; 2 km as at 32 lanes |
-| Synthesis at 320 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | 1,499,727 cells, 134,824 flip-flops, clock met by 10 ps (estimate) |
+| Synthesis at 320 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | 1,497,175 cells, 134,824 flip-flops, clock met by 91 ps (estimate) |
+| Layout at 32 lanes, WC and BC corners, 3.012 ns       | `make pnr`                  | routed, 0 DRC, worst setup 217.3 ps, worst hold 8.9 ps             |
+| Routed netlist against the RTL, 32 lanes              | `make pnr`                  | proved in two steps with the rule against clock and clear pulses, cut at the reset synchronizers, which are proved alone |
+| Synthesized netlist from X and in one test, 32 lanes  | `make pnr`                  | pass (`stream_random`, seed 1)                                     |
 
-The detection runs, with every stimulus and precoding case, the proofs and
-the synthesis are described in [doc/sd/results.rst](doc/sd/results.rst).
-The 2 km stimulus, the undecided serial-recursion proof and the missing
-layout are listed in [doc/sd/known_issues.rst](doc/sd/known_issues.rst).
-`make sd_detect` and `make synth` ran at 320 lanes, on the RTL before the
-PRBS checker fix and the rewrite of the pick function and the monitor's sum
-tree, which change no decision and no register; the other rows name their
-lane count and ran on the current RTL.
+This is version 1.0 of Lorca-SD (`VERSION` major 1, minor 0). The detection
+runs, with every stimulus and precoding case, the proofs, the synthesis and
+the layout are described in [doc/sd/results.rst](doc/sd/results.rst). The
+2 km stimulus, the undecided serial-recursion proof and the checks not run
+are listed in [doc/sd/known_issues.rst](doc/sd/known_issues.rst). `make
+sd_detect` and `make synth` ran at 320 lanes, and `make pnr PNR_TOPS=lq_sd`
+at 32 lanes. Timing at 320 lanes is the synthesis estimate, because only the
+32-lane size is laid out. The other rows name their lane count.
