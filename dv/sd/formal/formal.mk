@@ -6,11 +6,9 @@ SBY              ?= sby
 BUILD            ?= build
 SD_FORMAL_DIR    ?= $(BUILD)/sd/formal
 SD_FORMAL_TASKS  ?= tree tag fold fold_path fold_serial
-SD_FORMAL_KNOWN  ?= fold_serial
 
 # The tasks run side by side, each in its own folder. sby exits non-zero on
-# anything but a pass, and each status file is checked too. A task in
-# SD_FORMAL_KNOWN is reported but does not fail the target.
+# anything but a pass, and each status file is checked too.
 .PHONY: sd_formal
 sd_formal:
 	@mkdir -p $(SD_FORMAL_DIR)
@@ -20,11 +18,6 @@ sd_formal:
 	@status=0; \
 	for task in $(SD_FORMAL_TASKS); do \
 	  result=$$(cat $(SD_FORMAL_DIR)/$$task/status 2>/dev/null || echo "no status"); \
-	  case " $(SD_FORMAL_KNOWN) " in \
-	    *" $$task "*) \
-	      echo "KNOWN sd_formal $$task: $$result, listed in the known issues"; \
-	      continue;; \
-	  esac; \
 	  if echo "$$result" | grep -q '^PASS'; then \
 	    echo "PASS sd_formal $$task"; \
 	  else \
