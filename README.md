@@ -233,7 +233,7 @@ make target that measured it and the lane count.
 | Top-level tests in the second simulator, 8 and 32 lanes | `make test`               | 55 and 54 passed, 0 failed                                         |
 | Model self-check, span tree bench, serial detector check | `make test`              | 632, 16 and 10 passed, 0 failed                                    |
 | Latency with the tail cycle, 320 and 32 lanes (limit 12) | `make test`              | 11 cycles (10 port to port)                                        |
-| Proofs at 8 lanes                                     | `make formal`               | 4 of 4 tasks pass (span products and tags unbounded, fold from matrices and from branch metrics bounded at reduced metric widths); the serial-recursion task is undecided (known) |
+| Proofs at 8 lanes                                     | `make formal`               | 5 of 5 tasks pass (span products and tags unbounded; fold from matrices, from branch metrics and against the serial recursion bounded at reduced metric widths) |
 | Elaboration: latches, loops, undriven nets            | `make elab`                 | none, 320 and 32 lanes                                             |
 | One-line RTL faults caught by their tests             | `make mutants`              | rows M41 to M70: 28 killed, 2 waived as equivalent (M45, M58) |
 | Line and branch coverage of the lq_sd RTL, 32 and 8 lanes | `make sd_coverage`      | 100 % and 100 % (limit 90 %), 29 of 29 cover points               |
@@ -247,8 +247,8 @@ make target that measured it and the lane count.
 This is version 1.0 of Lorca-SD (`VERSION` major 1, minor 0). The detection
 runs, with every stimulus and precoding case, the proofs, the synthesis and
 the layout are described in [doc/sd/results.rst](doc/sd/results.rst). The
-2 km stimulus, the undecided serial-recursion proof and the checks not run
-are listed in [doc/sd/known_issues.rst](doc/sd/known_issues.rst). `make
-sd_detect` and `make synth` ran at 320 lanes, and `make pnr PNR_TOPS=lq_sd`
+2 km stimulus and the checks not run are listed in
+[doc/sd/known_issues.rst](doc/sd/known_issues.rst). `make sd_detect` and
+`make synth` ran at 320 lanes, and `make pnr PNR_TOPS=lq_sd`
 at 32 lanes. Timing at 320 lanes is the synthesis estimate, because only the
 32-lane size is laid out. The other rows name their lane count.
