@@ -40,15 +40,6 @@ precoding                   the detection targets have no operating point on thi
                             an error of about 10 LSB RMS without noise. The
                             block's error rate is within 2 % of the serial
                             detector's there (`Results <results.rst>`__).
-``sd_formal``, task         The proof against a serial add-compare-select
-``fold_serial``             recursion times out at its first output step,
-                            because the solver must re-associate two networks of
-                            minimums over sums. The tasks ``fold`` and
-                            ``fold_path`` prove the same claim by a free path,
-                            but only with metrics held to 2 bits and 1 bit
-                            (`Verification <verification.rst>`__, section 4). At
-                            full width the claim rests on the fold checker in
-                            simulation.
 ==========================  ======================================================
 
 3. Limitations
@@ -72,6 +63,10 @@ are left as they are.
   reference, and the 8-lane tests not with a PRBS31 reference either.
 * The fold checker sees half-block matrices, not branch metrics, so tie order
   inside the tree is checked by the tree proof and the span tree bench only.
+* The fold proofs hold the metrics to 2 bits (``fold``) and 1 bit
+  (``fold_path``, ``fold_serial``), and ``fold_serial`` checks one word, so
+  at full width the claim against the serial recursion rests on the fold
+  checker in simulation.
 * Sizes outside the list of the size check, such as BLOCK 2 or ADAPT_LANES 0,
   stop elaboration through other errors (a zero replication, a non-constant
   expression) and not through the size check's own message.

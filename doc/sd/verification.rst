@@ -162,9 +162,12 @@ Task             Property
 ``fold_path``    tree and decision from free branch metrics: the decided
                  symbols, with their best warm-up and tail, cost no more than
                  any free path of the window (bounded, 7 cycles)
-``fold_serial``  window cost and unique-path decisions against a serial
-                 add-compare-select recursion with path counts (bounded, one
-                 word)
+``fold_serial``  tree and decision from free branch metrics: the decided cost
+                 equals the least window cost of a serial add-compare-select
+                 recursion, and where one path reaches it the decisions equal
+                 the recursion's traceback (bounded, 11 cycles, on the word in
+                 C1 in cycle 6, which is the first word after reset or
+                 follows one from cycle 1)
 ===============  =============================================================
 
 Free inputs of a bounded check are universally quantified, so the fold tasks
@@ -173,10 +176,36 @@ since it is a path of the window that cost is reached. Where exactly one path
 reaches the least cost, the decided path is that path, and a serial
 recursion with full traceback returns it too, so the decisions agree (design
 review, case SD2). The ``fold`` task holds each matrix metric to 2 bits and
-the ``fold_path`` task each branch metric to 1 bit, because the solver stalls on
-wider comparisons of sums. Wider values are covered by the fold checker in
-simulation. The ``fold_serial`` task does not finish and is reported as a known
-failure (`Known issues <known_issues.rst>`__).
+the ``fold_path`` and ``fold_serial`` tasks each branch metric to 1 bit,
+because the solver stalls on wider comparisons of sums. Wider values are
+covered by the fold checker in simulation.
+
+The recursion of ``fold_serial`` keeps the forward and backward metrics of
+every position of the window and traces back from the least end metric,
+taking the lowest predecessor on ties. It flags one least-cost path when
+every position has exactly one state through which the least cost is
+reached. The decided cost is the forward metric into the first decided
+state, plus the decided steps and the backward metric out of the last one.
+Asserted as one equality of two networks of minimums, the claim did
+not finish within 10 minutes with yices, bitwuzla, boolector, btormc or abc
+pdr, so the harness asserts bounds that each follow a single path, one group
+per cycle, and the solver keeps each proved group as a fact. The groups are
+listed in the following table.
+
+=====  =====================================================================
+Cycle  Bounds on the checked word
+=====  =====================================================================
+6      the least cost is not above the decided cost
+7      the traceback costs the least cost, and no decided state has a least
+       cost through it above the decided cost
+8      the least cost through the traced states never falls from one
+       position to the next and ends at the least cost
+9      the decided cost is not above the traceback cost
+10     the claims, on the held values
+=====  =====================================================================
+
+With branch metrics of 2 bits the group of cycle 6 did not finish within 8
+minutes.
 
 The bound checkers run in both simulators in every top-level test.
 ``lq_sd_datapath_sva`` checks valid and tag through the stages and that the
