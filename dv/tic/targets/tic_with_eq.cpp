@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -48,6 +49,22 @@ constexpr int      kTicPhaseTrack = 4;
 const char* const  kChannel       = "2km";
 
 const char* verdict(bool pass) { return pass ? "PASS" : "FAIL"; }
+
+// Engine register writes ahead of the start, for exploring other reset values
+bool add_write(const std::string& assignment, std::vector<std::pair<uint32_t, uint32_t>>& writes) {
+  static const std::map<std::string, uint32_t> registers = {
+      {"window", LQ_TIC_REG_WINDOW},       {"decimate", LQ_TIC_REG_DECIMATE},
+      {"settle", LQ_TIC_REG_SETTLE},       {"phase_windows", LQ_TIC_REG_PHASE_WINDOWS},
+      {"step_acq", LQ_TIC_REG_STEP_ACQ},   {"step_trk", LQ_TIC_REG_STEP_TRK},
+      {"max_step", LQ_TIC_REG_MAX_STEP},   {"los_level", LQ_TIC_REG_LOS_LEVEL},
+      {"lock_windows", LQ_TIC_REG_LOCK_WINDOWS}};
+  size_t equals = assignment.find('=');
+  if (equals == std::string::npos) return false;
+  auto found = registers.find(assignment.substr(0, equals));
+  if (found == registers.end()) return false;
+  writes.emplace_back(found->second, static_cast<uint32_t>(std::strtoul(assignment.c_str() + equals + 1, nullptr, 0)));
+  return true;
+}
 
 int64_t words_for(int64_t symbols) { return (symbols + kLanes - 1) / kLanes; }
 
@@ -260,8 +277,11 @@ EqState read_state(LqHarness<Vlq_eq_dfe>& eq, std::string& problem) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  if (argc < 2) {
-    std::fprintf(stderr, "usage: %s LEVELS\n", argv[0]);
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  bool usage = argc < 2;
+  for (int a = 2; a < argc && !usage; ++a) usage = !add_write(argv[a], writes);
+  if (usage) {
+    std::fprintf(stderr, "usage: %s LEVELS [register=value]...\n", argv[0]);
     std::printf("0 passed, 1 failed\n");
     return 1;
   }
@@ -288,7 +308,16 @@ int main(int argc, char** argv) {
     // Engine to TRACK with the equalizer idle
     bench.tic().hard_reset(kResetCycles);
     bench.eq().hard_reset(kResetCycles);
-    if (bench.tic().apb_write(LQ_TIC_REG_INT_ENABLE, 1u << LQ_TIC_INT_TRACK)) problem = "INT_ENABLE write refused";
+    bool refused = bench.tic().apb_write(LQ_TIC_REG_INT_ENABLE, 1u << LQ_TIC_INT_TRACK);
+    if (!writes.empty()) {
+      refused |= bench.tic().apb_write(LQ_TIC_REG_CTRL, 0);
+      for (const auto& write : writes) refused |= bench.tic().apb_write(write.first, write.second);
+      refused |= bench.tic().apb_write(LQ_TIC_REG_CTRL, 1u << LQ_TIC_CTRL_RUN);
+      std::printf("  engine registers at reset except");
+      for (int a = 2; a < argc; ++a) std::printf(" %s", argv[a]);
+      std::printf("\n");
+    }
+    if (refused) problem = "engine register write refused";
     bench.stream_until_track(kTicLimit);
     bool reached = bench.tic_tracking();
     check(reached);
