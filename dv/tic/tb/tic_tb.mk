@@ -50,7 +50,8 @@ $(TIC_TB_DIR)/common/%.o: dv/tic/model/%.cpp $(wildcard dv/tic/model/*.h)
 	$(OBJCACHE) $(TIC_TB_CXX) $(TIC_TB_CXXFLAGS) -c $< -o $@
 
 # ----------------------------------------------------------------------------
-# One configuration: name, lanes, sub-ADCs
+# One configuration: name, lanes, sub-ADCs, and optionally extra Verilator
+# flags and harness defines
 # ----------------------------------------------------------------------------
 # The harness objects see the RTL only through Vtop.h. Each object keeps a
 # copy of the Vtop.h it was compiled against, and an RTL change that keeps
@@ -58,7 +59,7 @@ $(TIC_TB_DIR)/common/%.o: dv/tic/model/%.cpp $(wildcard dv/tic/model/*.h)
 define TIC_TB_CONFIG_RULE
 $(TIC_TB_DIR)/$(1)/Vtop.mk: $(TIC_TB_RTL)
 	@mkdir -p $(TIC_TB_DIR)/$(1)
-	$(VERILATOR) $(TIC_TB_VFLAGS) -f rtl/lq_tic.f $(addprefix -f ,$(TIC_TB_SVA)) \
+	$(VERILATOR) $(TIC_TB_VFLAGS) $(4) -f rtl/lq_tic.f $(addprefix -f ,$(TIC_TB_SVA)) \
 	  --top-module lq_tic -GLANES=$(2) -GSUBADCS=$(3) -Mdir $(TIC_TB_DIR)/$(1) \
 	  > $(TIC_TB_DIR)/$(1)/verilate.log 2>&1 || (tail -n 20 $(TIC_TB_DIR)/$(1)/verilate.log; exit 1)
 	@touch $$@
@@ -73,7 +74,7 @@ $(TIC_TB_DIR)/$(1)/%.o: $(TIC_TB_SRC)/%.cpp $(TIC_TB_HEADERS) $(TIC_TB_DIR)/$(1)
 	  touch $$@; \
 	else \
 	  echo "$(TIC_TB_CXX) -c $$< -o $$@"; \
-	  $(OBJCACHE) $(TIC_TB_CXX) $(TIC_TB_CXXFLAGS) -I$(TIC_TB_DIR)/$(1) -DTIC_LANES=$(2) \
+	  $(OBJCACHE) $(TIC_TB_CXX) $(TIC_TB_CXXFLAGS) -I$(TIC_TB_DIR)/$(1) $(5) -DTIC_LANES=$(2) \
 	    -DTIC_SUBADCS=$(3) -c $$< -o $$@ && cp $(TIC_TB_DIR)/$(1)/Vtop.h $$@.ports; \
 	fi
 
