@@ -155,3 +155,50 @@ mut_sd_top_sd40_build:
 	@$(MAKE) --no-print-directory sd_tb_build SD_TB_CONFIGS=sd40
 mut_sd_top_sd40:
 	@$(MAKE) --no-print-directory sd_tb_test SD_TB_CONFIGS=sd40 SD_TB_SEEDS=1
+
+# Lorca-TIC draw, over its own units; the statistics rows go to its unit
+# bench and the top's size check to the refused sizes
+MUTANT_SEED_TIC  ?= lorca-tic-1
+MUTANT_COUNT_TIC ?= 30
+MUTANT_FILES_TIC ?= $(sort $(wildcard rtl/lq_tic*.v))
+
+.PHONY: mutants_draw_tic mut_tic_stats_build mut_tic_stats mut_tic_top_build mut_tic_top \
+	mut_tic_size_build mut_tic_size
+
+mutants_draw_tic:
+	python3 dv/mutants/draw.py --table $(MUTANT_TABLE) --seed $(MUTANT_SEED_TIC) \
+	  --count $(MUTANT_COUNT_TIC) --test 'lq_tic_stats=mut_tic_stats' --test 'lq_tic\.v=mut_tic_size' \
+	  --test '.=mut_tic_top' \
+	  $(MUTANT_FILES_TIC)
+
+mut_tic_stats_build:
+	@$(MAKE) --no-print-directory tic_stats_unit_build
+mut_tic_stats:
+	@$(MAKE) --no-print-directory tic_stats_unit
+mut_tic_top_build:
+	@$(MAKE) --no-print-directory tic_tb_build TIC_TB_CONFIGS="tic8 tic32"
+mut_tic_top:
+	@$(MAKE) --no-print-directory tic_tb_test TIC_TB_CONFIGS="tic8 tic32" TIC_TB_SEEDS=1
+mut_tic_size_build: mut_tic_top_build
+mut_tic_size:
+	@$(MAKE) --no-print-directory lint-tic-sizes
+	@$(MAKE) --no-print-directory mut_tic_top
+
+# Stages of mut_tic_top and mut_tic_size, one configuration each, smallest
+# first. Every stage runs all of its tests on seed 1.
+MUT_TIC_STAGES := mut_tic_sizes mut_tic_top_tic8 mut_tic_top_tic32
+
+.PHONY: $(MUT_TIC_STAGES) $(addsuffix _build,$(MUT_TIC_STAGES))
+
+mut_tic_sizes_build:
+	@true
+mut_tic_sizes:
+	@$(MAKE) --no-print-directory lint-tic-sizes
+mut_tic_top_tic8_build:
+	@$(MAKE) --no-print-directory tic_tb_build TIC_TB_CONFIGS=tic8
+mut_tic_top_tic8:
+	@$(MAKE) --no-print-directory tic_tb_test TIC_TB_CONFIGS=tic8 TIC_TB_SEEDS=1
+mut_tic_top_tic32_build:
+	@$(MAKE) --no-print-directory tic_tb_build TIC_TB_CONFIGS=tic32
+mut_tic_top_tic32:
+	@$(MAKE) --no-print-directory tic_tb_test TIC_TB_CONFIGS=tic32 TIC_TB_SEEDS=1
