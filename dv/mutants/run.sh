@@ -37,6 +37,10 @@ if grep -q 'rtl/lq_sd' "$table"; then
   make -C "$root" --no-print-directory -j"$jobs" BUILD="${BUILD:-build}" sd_tb_build \
     SD_TB_CONFIGS="sd8 sd32 sd40" >>"$work/base.log" 2>&1 || true
 fi
+if grep -q 'rtl/lq_tic' "$table"; then
+  make -C "$root" --no-print-directory -j"$jobs" BUILD="${BUILD:-build}" tic_tb_build \
+    TIC_TB_CONFIGS="tic8 tic32" >>"$work/base.log" 2>&1 || true
+fi
 
 # Folder under build/, its configurations and the prefix of its harness objects
 seed_folder() {
@@ -57,6 +61,7 @@ seed_folder() {
 seed_build() {
   seed_folder "$1" tb "ffe20 dfe20" lq
   seed_folder "$1" sd/tb "sd8 sd32 sd40" lq_sd
+  seed_folder "$1" tic/tb "tic8 tic32" lq_tic
 }
 
 # ----------------------------------------------------------------------------
@@ -82,6 +87,8 @@ run_one() {
     mut_top)     stages="mut_top_ffe mut_top_dfe" ;;
     mut_sd_top)  stages="mut_sd_top_sd8 mut_sd_top_sd32 mut_sd_top_sd40" ;;
     mut_sd_size) stages="mut_sd_sizes mut_sd_top_sd8 mut_sd_top_sd32 mut_sd_top_sd40" ;;
+    mut_tic_top) stages="mut_tic_top_tic8 mut_tic_top_tic32" ;;
+    mut_tic_size) stages="mut_tic_sizes mut_tic_top_tic8 mut_tic_top_tic32" ;;
   esac
   : >"$log"
   for stage in $stages; do
