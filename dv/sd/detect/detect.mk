@@ -43,15 +43,20 @@ SD_DET_RUN_INC := -I$(abspath $(SD_DET_SRC)) -I$(abspath dv/channel) -I$(abspath
 
 .PHONY: sd_detect sd_detect32
 
+# Verilated functions are split at 2000 statements, so the model compiles at
+# -O2 in less time than whole at -O1. -fcx-limited-range drops the recovery
+# of complex products that come out NaN, which finite channel values never
+# reach, so the optical stimuli are the same.
 # $(1) folder, $(2) LANES, $(3) BLOCK, $(4) ADAPT_LANES
 define SD_DET_RULE
 $(SD_DET_DIR)/$(1)/lq_sd_detect: $(SD_DET_SRC)/lq_sd_detect.cpp $(SD_DET_LIB) $(SD_DET_HDR) sw/lq_sd_regs.h \
     rtl/lq_sd.f $(filter %.v,$(shell cat rtl/lq_sd.f)) $(wildcard rtl/include/*.vh)
 	@mkdir -p $(SD_DET_DIR)/$(1)
-	verilator --cc --exe --build -j $(SD_DET_BUILD_JOBS) -O3 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --cc --exe --build -j $(SD_DET_BUILD_JOBS) -O3 --output-split-cfuncs 2000 \
+	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module lq_sd -GLANES=$(2) -GBLOCK=$(3) -GADAPT_LANES=$(4) -Irtl/include -f rtl/lq_sd.f \
-	  --Mdir $(SD_DET_DIR)/$(1) -o lq_sd_detect -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-	  -CFLAGS "-O2 -std=c++17 $(SD_DET_RUN_INC) -DLQ_SD_LANES=$(2) -DLQ_SD_BLOCK=$(3) -DLQ_SD_ADAPT_LANES=$(4)" \
+	  --Mdir $(SD_DET_DIR)/$(1) -o lq_sd_detect -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	  -CFLAGS "-O2 -fcx-limited-range -std=c++17 $(SD_DET_RUN_INC) -DLQ_SD_LANES=$(2) -DLQ_SD_BLOCK=$(3) -DLQ_SD_ADAPT_LANES=$(4)" \
 	  $(SD_DET_RUN_SRC) > $(SD_DET_DIR)/$(1)/build.log 2>&1 || { tail -30 $(SD_DET_DIR)/$(1)/build.log; exit 1; }
 endef
 
