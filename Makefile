@@ -96,6 +96,8 @@ lint-tic-slang:
 	  set -- $$(echo $$size | tr / ' '); \
 	  $(SLANG) --std 1364-2005 -Irtl/include -f rtl/$(TIC_TOP).f --top $(TIC_TOP) \
 	    -GLANES=$$1 -GSUBADCS=$$2 -Wextra -Werror -q || exit 1; \
+	  $(SLANG) -Irtl/include -f rtl/$(TIC_TOP).f -f rtl/$(TIC_TOP)_sva.f --top $(TIC_TOP) \
+	    -GLANES=$$1 -GSUBADCS=$$2 -q || exit 1; \
 	  echo "PASS slang $(TIC_TOP) $$size"; \
 	done
 
