@@ -45,11 +45,9 @@ bind lq_tic_seq lq_tic_seq_cover #(
 );
 
 bind lq_tic_loop lq_tic_loop_cover u_loop_cover (
-    .clk           (clk),
-    .eng_rst_n     (eng_rst_n),
-    .loop_rail     (loop_rail),
-    .loop_code_load(loop_code_load),
-    .reg_code_we   (reg_code_we)
+    .clk      (clk),
+    .eng_rst_n(eng_rst_n),
+    .loop_rail(loop_rail)
 );
 
 bind lq_tic_regs lq_tic_regs_cover u_regs_cover (

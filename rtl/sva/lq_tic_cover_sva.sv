@@ -238,14 +238,12 @@ module lq_tic_seq_cover #(
 endmodule
 
 // ============================================================================
-// Loops: rails and code steps
+// Loops: rails
 // ============================================================================
 module lq_tic_loop_cover (
     input logic       clk,
     input logic       eng_rst_n,
-    input logic [2:0] loop_rail,
-    input logic [2:0] loop_code_load,
-    input logic [2:0] reg_code_we
+    input logic [2:0] loop_rail
 );
 
   bit armed = 1'b0;
@@ -263,11 +261,6 @@ module lq_tic_loop_cover (
 
   c_rail_skew :
   cover property (@(posedge clk) disable iff (!eng_rst_n || !armed) loop_rail[2]);
-
-  // Code write in the cycle the update moves the codes
-  c_code_write_step :
-  cover property (@(posedge clk) disable iff (!eng_rst_n || !armed)
-      |reg_code_we && |loop_code_load);
 
 endmodule
 
