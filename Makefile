@@ -210,6 +210,7 @@ include dv/sd/formal/formal.mk
 include dv/sd/detect/detect.mk
 include dv/tic/model/model.mk
 include dv/tic/tb/tic_tb.mk
+include dv/tic/coverage/coverage.mk
 include dv/tic/unit/stats/stats.mk
 include dv/tic/targets/targets.mk
 include tools/tools.mk
