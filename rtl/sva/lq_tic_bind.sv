@@ -60,3 +60,71 @@ bind lq_tic_regs lq_tic_regs_cover u_regs_cover (
     .int_set   (int_set),
     .int_clear (int_clear)
 );
+// Assertion checkers
+bind lq_tic_stats lq_tic_stats_sva #(
+    .LANES  (LANES),
+    .SUBADCS(SUBADCS),
+    .STAT_W (LQ_TIC_STAT_W)
+) u_stats_sva (
+    .clk        (clk),
+    .eng_rst_n  (eng_rst_n),
+    .adc_valid  (adc_valid),
+    .adc_data   (adc_data),
+    .seq_sample (seq_sample),
+    .seq_last   (seq_last),
+    .seq_discard(seq_discard),
+    .stat_s1    (stat_s1),
+    .stat_s2    (stat_s2),
+    .stat_s3    (stat_s3),
+    .stat_fs    (stat_fs),
+    .stat_snap  (stat_snap)
+);
+
+bind lq_tic_seq lq_tic_seq_sva #(
+    .LANES  (LANES),
+    .SUBADCS(SUBADCS)
+) u_seq_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .adc_valid  (adc_valid),
+    .hold       (hold),
+    .cfg_run    (cfg_run),
+    .cfg_settle (cfg_settle),
+    .seq_sample (seq_sample),
+    .seq_last   (seq_last),
+    .seq_discard(seq_discard),
+    .seq_commit (seq_commit),
+    .seq_state  (seq_state)
+);
+
+bind lq_tic_loop lq_tic_loop_sva #(
+    .LANES  (LANES),
+    .SUBADCS(SUBADCS)
+) u_loop_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .eng_rst_n     (eng_rst_n),
+    .seq_commit    (seq_commit),
+    .seq_loops     (seq_loops),
+    .cfg_max_step  (cfg_max_step),
+    .reg_code_we   (reg_code_we),
+    .reg_code_index(reg_code_index),
+    .trim_offset   (trim_offset),
+    .trim_gain     (trim_gain),
+    .trim_skew     (trim_skew),
+    .loop_code_load(loop_code_load)
+);
+
+bind lq_tic_regs lq_tic_apb_sva u_apb_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .paddr      (paddr),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .prdata     (prdata),
+    .pready     (pready),
+    .pslverr    (pslverr),
+    .cfg_run    (cfg_run),
+    .reg_code_we(reg_code_we)
+);
