@@ -13,6 +13,9 @@ TB_OPT      ?= -O1
 TB_TIMEOUT  ?= 600
 TB_RUN_JOBS ?= 8
 TB_RUN_ARGS ?=
+# Set by make test: the run of seed COV_SEED of a configuration with a
+# coverage build is taken from the coverage runs of that build
+TB_SHARE_COVERAGE ?=
 TB_CXX      ?= g++
 TB_ROOT     := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 
@@ -118,8 +121,15 @@ tb_test:
 	    failed=$$((failed + 1)); continue; fi; \
 	  for seed in $(TB_SEEDS); do \
 	    log=$(TB_DIR)/$$config/tb_test_seed$$seed.log; \
-	    $(TB_DIR)/$$config/lq_tb --seed $$seed --timeout $(TB_TIMEOUT) --jobs $(TB_RUN_JOBS) \
-	      $(TB_RUN_ARGS) > $$log 2>&1; \
+	    shared=$(COV_DIR)/cov$$config/seed$$seed.log; \
+	    if [ -n "$(TB_SHARE_COVERAGE)" ] && [ "$$seed" = "$(COV_SEED)" ] && \
+	        echo " $(COV_CONFIGS) " | grep -q " cov$$config "; then \
+	      $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$shared > $$log 2>&1 && \
+	        cp $$shared $$log; \
+	    else \
+	      $(TB_DIR)/$$config/lq_tb --seed $$seed --timeout $(TB_TIMEOUT) --jobs $(TB_RUN_JOBS) \
+	        $(TB_RUN_ARGS) > $$log 2>&1; \
+	    fi; \
 	    grep -E "^(PASS|FAIL|RESULT|  )" $$log; \
 	    line=$$(grep -E "^[0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
 	    if [ -z "$$line" ]; then echo "FAIL $$config seed $$seed: no summary line"; \
