@@ -121,8 +121,8 @@ lint-tic-sizes:
 # ----------------------------------------------------------------------------
 test: ffe_unit dfe_unit adapt_unit channel_check tb_test test-alt sd_test tic_test
 
-# ffe20 and dfe20 run their seed COV_SEED on the coverage builds, one test at
-# a time, and make coverage takes those runs
+# ffe20 and dfe20 run their seed COV_SEED on the coverage builds, one test per
+# process, and make coverage takes those runs
 test: TB_SHARE_COVERAGE = 1
 
 # Lorca-SD: model self-check, span tree bench, serial detector check and the
