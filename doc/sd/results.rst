@@ -160,11 +160,11 @@ The routed netlist is checked against the RTL in the two steps of the
 equalizer's flow, both with the equivalence tool's rule against pulses on
 clock and clear nets (`Verification <verification.rst>`__, section 8). The
 first step, the synthesized netlist against the RTL with both cut at the two
-reset synchronizers, took 155 s and 3.7 GB with five threads (400 s on a
-loaded machine). The synchronizer alone took 2 s, and the routed against the
-synthesized netlist 10 s. The netlist test is ``stream_random`` of the
+reset synchronizers, took 155 s to 400 s, by the machine's load, and 3.7
+GB with five threads. The synchronizer alone took 2 s to 4 s, and the routed
+against the synthesized netlist 10 s to 30 s. The netlist test is ``stream_random`` of the
 top-level harness in the ``sd32`` configuration, run on the synthesized
-netlist against the model. Two runs of ``make pnr PNR_TOPS=lq_sd`` on the
+netlist against the model. Three runs of ``make pnr PNR_TOPS=lq_sd`` on the
 same RTL gave the same figures.
 
 5. Checks
