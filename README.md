@@ -171,6 +171,14 @@ shipped sizes of 160 and 320 lanes, and `pnr` runs outside it at 20 lanes
 for both equalizer variants and at 32 lanes for lq_sd, the reduced sizes at
 which the blocks are laid out whole.
 
+`.ci/run` gives every target one job per core and runs the targets in
+chains. From six cores on there are three: the tests, mutants and coverage in
+the first, the proofs, lint, perf runs and elaboration in the second and the
+detection runs in the third. Below six cores the detection runs join the
+second chain. `make test` runs seed 1 of ffe20 and dfe20 on the coverage
+builds, one test per process, and `make coverage` takes those runs, so no
+test runs twice.
+
 ## Documents
 
 The datasheets are in [doc/](doc/index.rst) for Lorca-EQ and in
