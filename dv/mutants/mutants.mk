@@ -202,3 +202,51 @@ mut_tic_top_tic32_build:
 	@$(MAKE) --no-print-directory tic_tb_build TIC_TB_CONFIGS=tic32
 mut_tic_top_tic32:
 	@$(MAKE) --no-print-directory tic_tb_test TIC_TB_CONFIGS=tic32 TIC_TB_SEEDS=1
+
+# ----------------------------------------------------------------------------
+# Surviving faults proved equal from reset
+# ----------------------------------------------------------------------------
+# A fault in a reset value changes the register's next-state function, so the
+# register-matched proof of mut_equiv cannot pass. Each row of this table is
+# applied to a copy of rtl/, and the unit is proved equal to the unmutated one
+# by a miter whose copies leave reset together and then share their inputs,
+# with abc pdr in SBY. A proof that does not end in time, or cannot run, fails.
+MUT_MITER_TABLE   := dv/mutants/miter.tsv
+MUT_MITER_IDS     ?= $(shell cut -f1 $(MUT_MITER_TABLE) | grep -E '^M[0-9]+$$')
+MUT_MITER_DIR      = $(abspath $(BUILD))/mut_miter
+MUT_MITER_TIMEOUT ?= 3600
+SBY               ?= sby
+
+.PHONY: mut_miter
+
+mut_miter:
+	@status=0; \
+	for id in $(MUT_MITER_IDS); do \
+	  row=$$(grep -P "^$$id\t" $(MUTANT_TABLE)); \
+	  entry=$$(grep -P "^$$id\t" $(MUT_MITER_TABLE)); \
+	  if [ -z "$$row" ] || [ -z "$$entry" ]; then \
+	    echo "FAIL mut_miter $$id: not in both tables"; status=1; continue; \
+	  fi; \
+	  unit=$$(echo "$$entry" | cut -f2); modules=$$(echo "$$entry" | cut -f3); \
+	  params=$$(echo "$$entry" | cut -f4 | sed -E 's/([A-Z_]+)=([0-9]+)/-set \1 \2/g'); \
+	  file=$$(echo "$$row" | cut -f2); line=$$(echo "$$row" | cut -f3); \
+	  old=$$(echo "$$row" | cut -f6); new=$$(echo "$$row" | cut -f7); \
+	  dir=$(MUT_MITER_DIR)/$$id; \
+	  rm -rf $$dir; mkdir -p $$dir; cp -r rtl $$dir/; \
+	  if ! python3 dv/mutants/apply.py $$dir/$$file "$$line" "$$old" "$$new"; then \
+	    echo "FAIL mut_miter $$id: line $$file:$$line no longer holds the drawn text"; status=1; continue; \
+	  fi; \
+	  gold_files=$$(for m in $$modules; do printf '%s ' $(CURDIR)/rtl/$$m.v; done); \
+	  gate_files=$$(for m in $$modules; do printf '%s ' $$dir/rtl/$$m.v; done); \
+	  sed -e "s|@GOLD@|$(CURDIR)/rtl|g" -e "s|@GATE@|$$dir/rtl|g" -e "s|@TOP@|$$unit|g" \
+	    -e "s|@PARAMS@|$$params|g" -e "s|@GOLD_FILES@|$$gold_files|" -e "s|@GATE_FILES@|$$gate_files|" \
+	    -e "s|@WRAPPER@|$${unit}_miter.sv|" -e "s|@WRAPPER_PATH@|$(CURDIR)/dv/mutants/$${unit}_miter.sv|" \
+	    dv/mutants/miter.sby > $$dir/miter.sby; \
+	  if (cd $$dir && timeout $(MUT_MITER_TIMEOUT) $(SBY) -f miter.sby > miter.log 2>&1) && \
+	      grep -q 'DONE (PASS' $$dir/miter.log; then \
+	    echo "PASS mut_miter $$id $$unit $$(echo "$$entry" | cut -f4): proved equal from reset"; \
+	  else \
+	    echo "FAIL mut_miter $$id $$unit: not proved (see $$dir/miter.log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
