@@ -8,6 +8,7 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 known=${MUTANT_KNOWN:-dv/mutants/known.tsv}
 equiv=${MUTANT_EQUIV:-dv/mutants/equiv.tsv}
+miter=${MUTANT_MITER:-dv/mutants/miter.tsv}
 build=$root/${BUILD:-build}
 work=$build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
@@ -120,6 +121,12 @@ run_one() {
     else
       echo "FAIL mutant $id survived $test, equivalence not proved (see $work/$id.equiv.log)"
     fi
+  elif grep -q "^$id	" "$miter" 2>/dev/null; then
+    if make -C "$root" --no-print-directory BUILD="$build" MUT_MITER_IDS="$id" mut_miter >"$work/$id.miter.log" 2>&1; then
+      echo "PASS mutant $id survived $test, proved equal from reset (see $work/$id.miter.log)"
+    else
+      echo "FAIL mutant $id survived $test, equality from reset not proved (see $work/$id.miter.log)"
+    fi
   elif grep -q "^$id	" "$known" 2>/dev/null; then
     echo "KNOWN mutant $id survived $test, listed in the known issues"
   else
@@ -128,7 +135,7 @@ run_one() {
   rm -rf "$dir"
 }
 export -f run_one seed_build seed_folder
-export root build work waivers known equiv
+export root build work waivers known equiv miter
 
 # ----------------------------------------------------------------------------
 # All rows
