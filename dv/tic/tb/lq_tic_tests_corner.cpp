@@ -508,3 +508,37 @@ TIC_TEST(seq_lock_saturation, kTicEvery) {
   bench.expect((bench.read_ok(kRegStatus) & kStatusLock) != 0, "LOCK lost past 255 updates");
   bench.expect((bench.read_ok(kRegIntStatus) & kIntLock) == 0, "LOCK raised again");
 }
+
+// ----------------------------------------------------------------------------
+// A window discarded while the last window's snapshot is in flight
+// ----------------------------------------------------------------------------
+// Hold in t + 1 cancels the update, and with SETTLE 0 the next window starts
+// in t + 3. A second hold discards it two to five cycles later, and the
+// snapshot of the first window must still appear in t + 5 with its own sums.
+TIC_TEST(corner_hold_after_last, kTicEvery) {
+  begin(bench);
+  bench.stimulus = "random traffic, SETTLE 0, hold in t + 1 after a window's last word and "
+                   "again in t + 3 to t + 6, inside the next window";
+  bench.traffic = true;
+  prepare(bench, 4, 0, 0);
+  bench.start(TicBench::manual(1, false));
+  for (int round = 0; round < 4; ++round) {
+    bench.expect(bench.wait_state(kEstimate, 2 * window_cycles(4, 0)), "round %d: window", round);
+    const uint64_t t = bench.model.last_word_cycle();
+    const uint64_t second = t + 3 + static_cast<uint64_t>(round);
+    bench.hold_rule = [t, second](uint64_t now) { return now == t + 1 || now == second; };
+    const uint32_t snapshots = bench.model.snapshots();
+    const uint32_t updates = bench.model.updates();
+    bench.run_until(t + 4);
+    const uint32_t seen = bench.read_ok(kRegSnapshots);
+    bench.expect(seen == snapshots + 1, "round %d: SNAPSHOTS %u in t + 5, expected %u", round,
+                 seen, snapshots + 1);
+    for (int k = 0; k < TicBench::subadcs; k += std::max(1, TicBench::subadcs / 4))
+      bench.read_ok(kRegStatS10 + 4u * k);
+    bench.run_until(second + 1);
+    bench.hold_rule = nullptr;
+    bench.expect(bench.model.updates() == updates, "round %d: update not cancelled", round);
+  }
+  bench.expect(bench.wait_updates(1, 2 * window_cycles(4, 0)), "update after the rounds");
+  for (int k = 0; k < TicBench::subadcs; ++k) bench.read_ok(kRegStatS30 + 4u * k);
+}

@@ -236,8 +236,9 @@ class Bench {
 // Window sequencer of the tests
 // ----------------------------------------------------------------------------
 // Runs windows of 2^window sampled words as lq_tic_seq would: a sampled word
-// is eligible, windows are at least T_U + 1 cycles apart, and a discard falls
-// inside a window only.
+// is eligible, and a discard falls inside a window only. Windows are T_U + 1
+// cycles apart or more, or 1 to 5 cycles apart as after a hold early in
+// ESTIMATE with SETTLE 0, where the last window's snapshot is still in flight.
 struct Plan {
   int window = 4;
   double valid = 1.0;
@@ -245,6 +246,7 @@ struct Plan {
   double discard = 0.0;        // chance per window of a discard inside it
   int reset_window = -1;       // window cut by an engine reset, or -1
   bool reset_in_gap = false;   // the reset falls just after the window's last word
+  bool short_gap = false;      // next window within the snapshot delay, as after a hold
   std::function<int(std::mt19937_64&, int, int)> sample;  // sample of lane, word
 };
 
@@ -301,7 +303,7 @@ void run_plan(Bench& bench, std::mt19937_64& rng, const Plan& plan, int windows)
     }
 
     // The engine reset can also meet the snapshot of the window in flight
-    int gap = kUpdateLatency + 1 + uniform(rng, 0, 8);
+    int gap = plan.short_gap ? uniform(rng, 1, kSnapDelay) : kUpdateLatency + 1 + uniform(rng, 0, 8);
     if (reset && plan.reset_in_gap) {
       const int before = uniform(rng, 0, kSnapDelay);
       for (int c = 0; c < before; ++c) step(false, sampled_now, false, false);
@@ -344,7 +346,7 @@ int main(int argc, char** argv) {
   std::vector<Case> cases;
   auto add = [&](const char* name, int window, double valid, int decimate, double discard,
                  int reset_window, std::function<int(std::mt19937_64&, int, int)> sample,
-                 int windows, bool reset_in_gap = false) {
+                 int windows, bool reset_in_gap = false, bool short_gap = false) {
     Plan plan;
     plan.window = window;
     plan.valid = valid;
@@ -352,6 +354,7 @@ int main(int argc, char** argv) {
     plan.discard = discard;
     plan.reset_window = reset_window;
     plan.reset_in_gap = reset_in_gap;
+    plan.short_gap = short_gap;
     plan.sample = sample;
     cases.push_back({name, plan, windows});
   };
@@ -363,6 +366,7 @@ int main(int argc, char** argv) {
   add("discard", 5, 0.9, 1, 0.7, -1, random_sample, 16);
   add("reset_mid_window", 5, 0.9, 1, 0.3, 3, random_sample, 8);
   add("reset_after_last", 4, 1.0, 1, 0.0, 2, random_sample, 6, true);
+  add("discard_after_last", 2, 0.9, 1, 0.8, -1, random_sample, 40, false, true);
   add("widest_low", 16, 1.0, 1, 0.0, -1, low_rail, 1);
   add("widest_high", 16, 1.0, 1, 0.0, -1, high_rail, 1);
   add("widest_steps", 16, 1.0, 1, 0.0, -1, alternate, 1);
