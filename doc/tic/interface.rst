@@ -586,10 +586,10 @@ register or resource. A model can be written from it together with sections
      - The accumulators keep the values the update gave them in cycle
        t + T_U - 1, and no code, count, status or interrupt bit of that
        update changes.
-   * - ``RUN`` cleared in cycle t + T_U - 1 and a code write accepted in
-       cycle t + T_U
-     - The written code and its accumulator (the value x 4096) take the
-       written value. Every other code takes the update.
+   * - ``RUN`` cleared in cycle t + T_U - 1 and a code write right after
+     - Cannot meet. The next access cycle comes two cycles later at the
+       earliest, after the codes of the update have moved, and the write
+       then replaces the code and its accumulator (the value x 4096).
    * - Hardware set and a W1C clear of one ``INT_STATUS`` bit in one cycle
      - The bit stays set.
    * - ``CTRL`` write that clears ``RUN`` and changes ``MANUAL`` or a loop
