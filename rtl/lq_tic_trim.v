@@ -48,9 +48,9 @@ module lq_tic_trim #(
   // ==========================================================================
   // Code registers
   // ==========================================================================
-  // A code write can meet the code step only in the cycle after the update,
-  // when RUN has just been cleared. The written code then wins, which keeps
-  // it equal to its accumulator.
+  // APB3 access cycles are two cycles apart, so a code write never meets the
+  // code step of an update applied as RUN is cleared. The write still takes
+  // priority, which would keep the code equal to its accumulator.
   genvar sub;
   generate
     for (sub = 0; sub < SUBADCS; sub = sub + 1) begin : g_sub
