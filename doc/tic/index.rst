@@ -26,6 +26,9 @@ Document                                Contents
                                         estimation and loop arithmetic, resets,
                                         register map
 `Verification <verification.rst>`__     mutants, code coverage and cover points
+`Results <results.rst>`__               PHY model, theory check, acquisition,
+                                        tracking, tracking power, run with the
+                                        equalizer
 ======================================  ============================================
 
 2. Register header
