@@ -168,7 +168,7 @@ test-full:
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-formal: formal_dfe formal_coef formal_adapt formal_seq formal_apb sd_formal
+formal: formal_dfe formal_coef formal_adapt formal_seq formal_apb sd_formal tic_formal
 
 channels: channel_runs
 
@@ -211,6 +211,7 @@ include dv/sd/tb/sd_tb.mk
 include dv/sd/coverage/coverage.mk
 include dv/sd/unit/tree/tree.mk
 include dv/sd/formal/formal.mk
+include dv/tic/formal/formal.mk
 include dv/sd/detect/detect.mk
 include dv/tic/model/model.mk
 include dv/tic/tb/tic_tb.mk
