@@ -72,13 +72,14 @@ tool-elab-tic:
 # ----------------------------------------------------------------------------
 # Top-level tests on the second simulator
 # ----------------------------------------------------------------------------
-# The same harnesses and tests, the equalizer's and Lorca-SD's, verilated by
-# poppy. Its build folder carries its own runtime headers (pvroot), which the
+# The same harnesses and tests, the equalizer's, Lorca-SD's and Lorca-TIC's,
+# verilated by poppy. Its build folder carries its own runtime headers (pvroot), which the
 # harness objects must compile against.
-ALT_CONFIGS    ?= ffe20 dfe20
-ALT_SD_CONFIGS ?= sd8 sd32
-ALT_SEED       ?= 1
-ALT_DIR         = $(BUILD)/alt
+ALT_CONFIGS     ?= ffe20 dfe20
+ALT_SD_CONFIGS  ?= sd8 sd32
+ALT_TIC_CONFIGS ?= tic8 tic32
+ALT_SEED        ?= 1
+ALT_DIR          = $(BUILD)/alt
 
 .PHONY: test-alt
 test-alt:
@@ -108,6 +109,22 @@ test-alt:
 	  fi; \
 	  run=$(ALT_DIR)/$$config.run.log; \
 	  $(ALT_DIR)/sd/tb/$$config/lq_sd_tb --seed $(ALT_SEED) --jobs $(TB_RUN_JOBS) >$$run 2>&1; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$run | tail -n 1); \
+	  if [ -n "$$line" ] && echo "$$line" | grep -q ', 0 failed$$'; then \
+	    echo "PASS poppy $$config ($$line)"; pass=$$((pass + 1)); \
+	  else \
+	    echo "FAIL poppy $$config ($${line:-no summary line}, see $$run)"; fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	for config in $(ALT_TIC_CONFIGS); do \
+	  log=$(ALT_DIR)/$$config.build.log; mkdir -p $(ALT_DIR); \
+	  if ! $(MAKE) --no-print-directory tic_tb_build VERILATOR="$(POPPY) verilate" \
+	      TIC_TB_ROOT=$(abspath $(ALT_DIR))/tic/tb/$$config/pvroot BUILD=$(ALT_DIR) \
+	      TIC_TB_CONFIGS=$$config >$$log 2>&1; then \
+	    echo "FAIL poppy $$config: build (see $$log)"; fail=$$((fail + 1)); continue; \
+	  fi; \
+	  run=$(ALT_DIR)/$$config.run.log; \
+	  $(ALT_DIR)/tic/tb/$$config/lq_tic_tb --seed $(ALT_SEED) --jobs $(TB_RUN_JOBS) >$$run 2>&1; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$run | tail -n 1); \
 	  if [ -n "$$line" ] && echo "$$line" | grep -q ', 0 failed$$'; then \
 	    echo "PASS poppy $$config ($$line)"; pass=$$((pass + 1)); \
