@@ -25,10 +25,14 @@ Document                                Contents
 `Interface <interface.rst>`__           ports, statistics, windows, sequencer,
                                         estimation and loop arithmetic, resets,
                                         register map
-`Verification <verification.rst>`__     mutants, code coverage and cover points
 `Results <results.rst>`__               PHY model, theory check, acquisition,
                                         tracking, tracking power, run with the
-                                        equalizer
+                                        equalizer, synthesis
+`Verification <verification.rst>`__     model, testbenches, tests, proofs and
+                                        checkers, coverage, mutants
+`Design review <design_review.rst>`__   review findings and their coverage
+`Known issues <known_issues.rst>`__     checks not run, open failures,
+                                        limitations
 ======================================  ============================================
 
 2. Register header
