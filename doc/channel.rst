@@ -241,8 +241,9 @@ for comparison, not limits. ``make channel_runs`` builds both tops at
 LANES = 20 (``CHAN_LANES`` selects another size) and runs the two variants
 on two cores.
 
-The following table gives the results of ``make channel_runs`` at LANES = 20
-with 2^20 symbols per run. P is the main position at code 64, and every run
+The following table gives the results of ``make channels`` (which runs
+``channel_runs``) at LANES = 20 with 2^20 symbols per run, on the RTL of
+version 1.1. P is the main position at code 64, and every run
 matched the model in every output word.
 
 .. list-table::
@@ -306,8 +307,8 @@ matched the model in every output word.
      - 18.59
      - 1.08e-4
      - 18.58
-     - 1.35e-4
-     - 18.54
+     - 1.30e-4
+     - 18.55
    * - 500m
      - lq_eq_dfe
      - 3.316
@@ -316,8 +317,8 @@ matched the model in every output word.
      - 18.73
      - 9.63e-5
      - 18.71
-     - 1.07e-4
-     - 18.66
+     - 1.04e-4
+     - 18.67
    * - 2km
      - lq_eq_dfe
      - 2.652
@@ -336,10 +337,10 @@ matched the model in every output word.
      - 19.12
      - 1.32e-4
      - 18.95
-     - 1.46e-4
+     - 1.42e-4
      - 18.85
 
-The block's SER is 10 to 25 % above the serial equalizer's at the same phase
+The block's SER is 8 to 24 % above the serial equalizer's at the same phase
 and its SNR 0.02 to 0.15 dB lower. The difference contains ADC quantization
 and clipping, coefficient and threshold rounding, the 10-bit z, frozen
 coefficients against the adapting serial equalizer, and a different noise

@@ -260,8 +260,9 @@ The DFE also forms the corrected sample y_hat = floor(z - h1 * A[previous
 decision]) = z - ceil(h1 * A[previous decision]) for ten rotating lanes and
 one monitor lane, for adaptation and the monitor. The levels are integers, so
 the sign of y_hat - L is that of the unrounded error. The four offsets
-ceil(h1 * A[s]) are registered at D4 from the word's h1, and only the picked
-lanes' z values travel from D1 to D4.
+ceil(h1 * A[s]) come with the word's set, which holds ceil(h1), floor(h1),
+ceil(3 h1) and floor(3 h1) (section 5). The DFE carries them from D1 to D4
+beside the picked lanes' z values, and no rounding is done in the DFE.
 
 4.5 Output
 ----------
@@ -289,8 +290,11 @@ channel.
 ==============================
 
 A coefficient set contains the 15 FFE coefficients, 15 gate flags, h1
-(``lq_eq_dfe`` only), the thresholds T0 to T2 and the 12 adjusted thresholds
-derived from them. Software writes the shadow set over APB. The active set is
+(``lq_eq_dfe`` only), the thresholds T0 to T2, and the four h1 offsets and 12
+adjusted thresholds derived from them. The offsets ceil(h1), floor(h1),
+ceil(3 h1) and floor(3 h1) are formed once, from the shadow h1 at the
+acceptance of a commit, and both the adjusted thresholds and the DFE's
+corrected samples use them. Software writes the shadow set over APB. The active set is
 the set used by the datapath, and it changes only by a commit.
 
 After every datapath reset the cold start is loaded into both sets: the main

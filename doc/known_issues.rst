@@ -5,42 +5,57 @@
 1. Checks not run
 =================
 
-The current RTL gives h1 of ``lq_eq_dfe`` two fractional bits and keeps tap
-P + 1 ungated in its adaptation commits. ``make curve`` and ``make
-channels`` have not been run on it, so their figures in `Results
-<results.rst>`__ are those of release 1.0. ``make pnr`` ran on the RTL
-before this change and the PRBS checker fix. ``make synth`` and the 160-lane
-unit benches and top-level tests of ``make test-full`` ran before the PRBS
-checker fix and its test ``monitor_prbs_enable_gap``. ``make toggles`` was run as its
-eight cases with the target's command line on benches built before the last
-PRBS checker change, which touches no counted unit. ``make pnr``, ``make
-synth``, ``make converge``, ``make swing``, ``make curve``, ``make toggles``
-and ``make test-full`` run outside the per-landing checks.
+Version 1.1 carries the rounded h1 offsets with the coefficient set from
+``lq_coef`` to the DFE. The checks of the following table did not run on
+that RTL, or ran only in part, and their figures in `Results
+<results.rst>`__ and the README come from the RTL named in the table. The
+160-lane builds were made one at a time on a shared machine, where the
+performance build of ``lq_eq_ffe`` took about 90 minutes, so the 160-lane
+build of ``lq_eq_dfe`` was stopped unfinished.
+
+==============================  =====================================================
+Check                           State on version 1.1
+==============================  =====================================================
+``make converge``, ``swing``,   ``lq_eq_ffe`` at 160 lanes ran. The ``lq_eq_dfe``
+``toggles``, ``curve``          rows at 160 lanes come from the RTL before the offset
+                                change (``curve`` from release 1.0). ``lq_eq_dfe``
+                                ran at 20 lanes instead (``converge20``, ``swing20``,
+                                ``toggles20``, ``curve20``).
+``make test-full``              Only the DFE unit testbench at 160 lanes ran. The
+                                160-lane top-level tests and the FFE and adaptation
+                                unit testbenches come from the RTL before the PRBS
+                                checker fix, and Lorca-SD's 320-lane part was not
+                                run.
+``make test``, ``make formal``  Every equalizer part ran. Lorca-SD's parts were
+                                not run again.
+``make mutants``                The 12 rows of ``lq_dfe.v`` and ``lq_coef.v`` ran.
+                                The other 24 rows ran on the RTL before the offset
+                                change.
+``make coverage``               Not run again. Its figures come from the RTL before
+                                the offset change.
+==============================  =====================================================
+
+``make pnr``, ``make synth``, ``make channels``, ``make elab`` and the
+equalizer's lint ran on version 1.1. ``make pnr``, ``make synth``, ``make
+converge``, ``make swing``, ``make curve``, ``make toggles`` and ``make
+test-full`` run outside the per-landing checks.
 
 2. Open failures
 ================
 
-The following table lists the checks that fail on the current RTL. A
-failing check stays in its suite and is reported as a known failure, which
-does not fail the per-landing checks.
+No check fails on version 1.1. Mutant M72, which survived its test, is
+proved equivalent (`Verification <verification.rst>`__, section 8) and is no
+longer a known failure.
 
-==========================  ======================================================
-Check                       Failing case
-==========================  ======================================================
-``mutants``, row M72        The fault (the default of ``pick_z_f1`` in
-                            ``lq_dfe.v`` set to ones) survives ``mut_dfe``. The
-                            select loops cover every code of their selects, so the
-                            default is always overwritten and the fault is
-                            equivalent by reasoning. It is not waived, because
-                            the equalizer's two waivers are taken, and a proof of
-                            the whole DFE unit by eqy at 20 lanes did not end
-                            within 10 minutes.
-==========================  ======================================================
+In one run of ``make test`` on a loaded machine, ``timing_track_long`` of
+``lq_eq_dfe`` at 20 lanes and seed 2 reached its wall-clock limit of 600 s.
+Run alone on the same binary it passed in 679 s, so the limit, not the
+design, ended the run (section 3).
 
 The reduced-swing miss of release 1.0 (``swing``, 2 km at -10 dB,
 ``lq_eq_dfe`` at 160 lanes) is closed, with 17.94 dB against a limit of
-17.79 dB and an SER 1.85 times the serial SER (`Results <results.rst>`__,
-section 6.4). The margin is 0.15 dB.
+17.79 dB and an SER 1.85 times the serial SER on the RTL before the offset
+change (`Results <results.rst>`__, section 6.4). The margin is 0.15 dB.
 
 3. Limitations
 ==============

@@ -118,7 +118,11 @@ at the end of the window.
 
 The following table gives the results of ``converge`` (LANES = 160) and
 ``converge20`` (LANES = 20) with every register at reset except
-``MAIN_POS``. SNR is in dB, the ratio is block SER over serial SER, and the
+``MAIN_POS``. The ``lq_eq_ffe`` rows of ``converge`` and the ``lq_eq_dfe``
+rows of ``converge20`` were measured on version 1.1, with the h1 offsets in
+the coefficient set, and gave the same figures as on the RTL before that
+change. The other rows come from the RTL before it (`Known issues
+<known_issues.rst>`__, section 1). SNR is in dB, the ratio is block SER over serial SER, and the
 gated taps and the phase code are those at the freeze. Every run matched the
 datapath model in every word and ended with both rail bits at 0.
 
@@ -174,6 +178,9 @@ The offset runs are made at 160 lanes only, because at 20 lanes the reset
 about two minutes on two cores, so it is meant to run in CI beside
 ``converge20``. The following table gives the results of ``swing``
 (LANES = 160) and ``swing20`` (LANES = 20), with the columns of section 3.2.
+As in section 3.2, the ``lq_eq_ffe`` rows of ``swing`` and the ``lq_eq_dfe``
+rows of ``swing20`` come from version 1.1 and the others from the RTL before
+the offset change.
 Every run matched the datapath model in every word and ended with both rail
 bits at 0.
 
@@ -227,7 +234,11 @@ on every symbol, and it trains on the transmitted symbols for its first
 32,768.
 
 The following table gives the SNR in dB of ``curve`` (LANES = 160) at the
-numbers of symbols from cold in the header.
+numbers of symbols from cold in the header. The ``lq_eq_ffe`` rows were
+measured on version 1.1 and equal those of release 1.0. The ``lq_eq_dfe``
+rows are those of release 1.0, whose h1 had no fractional bits, because the
+160-lane ``lq_eq_dfe`` build was not made on version 1.1 (`Known issues
+<known_issues.rst>`__, section 1).
 
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 Channel  Variant        Equalizer  2^14   2^15   2^16   2^17   2^18   2^19   2^20   2^21
@@ -262,7 +273,8 @@ the code at the checkpoint differs from the codes at which the set was
 adapted.
 
 The following table gives the same for ``curve20`` (LANES = 20), where a
-word is eight times fewer symbols.
+word is eight times fewer symbols. The ``lq_eq_dfe`` rows were measured on
+version 1.1, and the ``lq_eq_ffe`` rows are those of release 1.0.
 
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 Channel  Variant        Equalizer  2^14   2^15   2^16   2^17   2^18   2^19   2^20   2^21
@@ -275,13 +287,13 @@ b2b      ``lq_eq_ffe``  block      13.40  13.40  18.29  18.46  18.46  18.46  18.
                         serial     18.63  18.60  18.63  18.63  18.64  18.63  18.63  18.63
 3km      ``lq_eq_ffe``  block      11.16  11.16  11.39  18.57  18.55  18.55  18.56  18.64
                         serial     18.81  18.80  18.81  18.81  18.81  18.81  18.82  18.81
-b2b      ``lq_eq_dfe``  block      13.35  13.35  18.41  17.93  18.40  18.50  18.50  18.54
+b2b      ``lq_eq_dfe``  block      13.35  13.35  18.44  17.83  18.40  18.50  18.50  18.55
                         serial     18.47  18.56  18.58  18.61  18.61  18.61  18.61  18.61
-500m     ``lq_eq_dfe``  block      12.51  12.51  17.93  18.63  18.61  18.60  18.60  18.47
+500m     ``lq_eq_dfe``  block      12.51  12.51  17.78  18.56  18.61  18.60  18.60  18.51
                         serial     18.70  18.61  18.69  18.72  18.72  18.72  18.72  18.72
-2km      ``lq_eq_dfe``  block      11.20  11.20  18.49  18.54  18.63  18.56  18.56  18.58
+2km      ``lq_eq_dfe``  block      11.20  11.20  18.52  18.24  18.63  18.58  18.57  18.61
                         serial     18.74  18.71  18.74  18.74  18.75  18.75  18.75  18.74
-3km      ``lq_eq_dfe``  block      11.15  11.15  16.93  18.86  18.89  18.94  18.84  18.85
+3km      ``lq_eq_dfe``  block      11.15  11.15  16.93  18.86  18.89  18.93  18.86  18.91
                         serial     19.13  19.11  19.16  19.15  19.16  19.16  19.16  19.14
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 
@@ -330,10 +342,13 @@ from the start to the end of the replay.
 
 The following table gives the toggles per symbol of ``toggles`` (LANES = 160)
 and ``toggles20`` (LANES = 20), and the ratio of each tracking case to
-acquisition. The runs count 8,115 flip-flop bits in ``lq_eq_ffe`` and 11,327
-in ``lq_eq_dfe`` at 160 lanes. The ``toggles20`` rows are those of release
-1.0, which counted 4,755 and 7,958 bits at 20 lanes. On the current RTL
-``make toggles20`` gave ratios of 0.178 to 0.183, and every case passed. In every run the number of gated taps was the
+acquisition. The ``lq_eq_ffe`` rows of ``toggles`` and the ``lq_eq_dfe`` rows
+of ``toggles20`` were measured on version 1.1, and count 8,163 and 8,008
+flip-flop bits. The offset field of the set register at F1 adds 48 bits,
+which stay at zero in ``lq_eq_ffe``, so its figures equal those before the
+change. The ``lq_eq_dfe`` rows of ``toggles`` come from the RTL before the
+offset change (11,327 bits), and the ``lq_eq_ffe`` rows of ``toggles20`` from
+release 1.0 (4,755 bits). In every run the number of gated taps was the
 same at the start and the end of the replay.
 
 =======  =============  =============  ===========  ========  =====  =====  ==========  =====  ======
@@ -351,10 +366,10 @@ b2b      ``lq_eq_ffe``  ``toggles20``  44.504       8.071     11     0.181  8.10
 500m     ``lq_eq_ffe``  ``toggles20``  44.528       8.098     11     0.182  8.131       0.183  pass
 2km      ``lq_eq_ffe``  ``toggles20``  44.382       8.091     9      0.182  8.118       0.183  pass
 3km      ``lq_eq_ffe``  ``toggles20``  44.334       8.102     7      0.183  8.115       0.183  pass
-b2b      ``lq_eq_dfe``  ``toggles20``  45.356       8.093     12     0.178  8.130       0.179  pass
-500m     ``lq_eq_dfe``  ``toggles20``  45.481       8.107     12     0.178  8.142       0.179  pass
-2km      ``lq_eq_dfe``  ``toggles20``  45.420       8.109     11     0.179  8.144       0.179  pass
-3km      ``lq_eq_dfe``  ``toggles20``  45.219       8.111     10     0.179  8.138       0.180  pass
+b2b      ``lq_eq_dfe``  ``toggles20``  45.415       8.094     12     0.178  8.141       0.179  pass
+500m     ``lq_eq_dfe``  ``toggles20``  45.527       8.108     12     0.178  8.137       0.179  pass
+2km      ``lq_eq_dfe``  ``toggles20``  45.458       8.110     11     0.178  8.137       0.179  pass
+3km      ``lq_eq_dfe``  ``toggles20``  45.254       8.118     9      0.179  8.143       0.180  pass
 =======  =============  =============  ===========  ========  =====  =====  ==========  =====  ======
 
 Every case meets the limit. At 160 lanes ``lq_ffe`` toggles about 5.4 times
@@ -438,7 +453,9 @@ could gate c(P+1), the FFE tap after the main tap. h1 now has two fractional
 bits, and adaptation commits of ``lq_eq_dfe`` no longer gate c(P+1). The
 following table gives the first post-cursor terms at the freeze of the
 -10 dB DFE runs, whose SNR limit is 17.79 dB and SER limit 4.16e-4. The rows
-with a release 1.0 setting were measured before the change, and those runs
+with a release 1.0 setting were measured before the change, the ``swing``
+row with reset values on the RTL before the h1 offsets moved into the
+coefficient set, and the ``swing20`` row on version 1.1. The runs
 other than ``swing`` and ``swing20`` wrote the values in the Settings column
 before the cold start.
 
@@ -477,7 +494,7 @@ set of layout settings (``syn/pnr/config.mk``) and the constraints of the
 shipped block (``syn/lq_eq.sdc``). The netlist is synthesized for the ASAP7 RVT
 cells at the slow corner and taken through the OpenROAD flow scripts to a
 routed and filled layout. The core is filled to 50 %, and the die is square
-(164.9 um for ``lq_eq_ffe`` and 174.5 um for ``lq_eq_dfe``). The tools behind
+(165.2 um for ``lq_eq_ffe`` and 175.3 um for ``lq_eq_dfe``). The tools behind
 each step are given in ``tools/README.rst``.
 
 7.1 Constraints
@@ -495,23 +512,23 @@ and the fast corner (BC, ASAP7 FF libraries).
 
 A layout passes when every net is routed, the router reports no DRC
 violation and no setup or hold slack is negative at either corner. The
-following table gives the results of ``make pnr`` on the RTL before the h1
-change and the PRBS checker fix, with the flow that cuts the first
-equivalence step at the reset synchronizers. Slacks are in ps. Cells are
+following table gives the results of ``make pnr`` on version 1.1, with the
+flow that cuts the first equivalence step at the reset synchronizers. The
+target ended with 12 passed, 0 failed. Slacks are in ps. Cells are
 logic cells, without fill and tap cells, and the cells after synthesis leave
 out the two reset synchronizers, which are synthesized alone.
 
 =========================  ===============  ===============
 Figure                     ``lq_eq_ffe``    ``lq_eq_dfe``
 =========================  ===============  ===============
-Cells after synthesis      87,549           99,236
-Registers                  7,732            9,764
-Cells after routing        101,388          114,977
-Cell area (um2)            14,061.5         15,713.6
-Setup slack, WC            352.1            154.5
-Hold slack, WC             49.4             50.2
-Setup slack, BC            928.5            862.8
-Hold slack, BC             10.4             12.0
+Cells after synthesis      87,965           100,265
+Registers                  7,732            10,005
+Cells after routing        102,424          114,286
+Cell area (um2)            14,139.1         15,773.6
+Setup slack, WC            287.8            304.2
+Hold slack, WC             48.2             45.1
+Setup slack, BC            889.2            894.8
+Hold slack, BC             11.5             9.2
 Router DRC violations      0                0
 Unrouted nets              0                0
 Synchronizer alone         proved           proved
@@ -532,7 +549,8 @@ cuts both designs at the two reset synchronizers, whose outputs it takes as
 free inputs, and the synchronizer is proved on its own register by register
 (`Known issues <known_issues.rst>`__, section 3). The second proves the
 routed netlist equal to the synthesized one register by register. The first
-step takes about four minutes for each variant at 20 lanes.
+step took about four minutes for each variant at 20 lanes on an unloaded
+machine, in the run before version 1.1.
 
 The netlist test is ``traffic_random`` of the top-level harness, run on the
 synthesized netlist against the model. In the reset test every flop starts
@@ -550,15 +568,20 @@ synthesis estimates, because the full-size block is not laid out.
 =============  =========  =========  ===========  ==============
 Variant        Cells      Registers  Area (um2)   Setup slack
 =============  =========  =========  ===========  ==============
-``lq_eq_ffe``  432,800    16,303     63,265.4     41 ps
-``lq_eq_dfe``  491,277    24,267     71,361.0     29 ps
+``lq_eq_ffe``  432,492    16,303     63,241.2     41 ps
+``lq_eq_dfe``  491,550    24,445     71,432.9     13 ps
 =============  =========  =========  ===========  ==============
 
-Against release 1.0, whose h1 had no fractional bits and whose tracking
-could gate c(P+1), ``lq_eq_dfe`` has 489 fewer cells, 63 more registers and
-27 um2 more area, and its estimated slack went from 33 ps to 29 ps.
+The h1 offsets now travel with the coefficient set from ``lq_coef`` to the
+DFE, in place of h1 and a second rounding in ``lq_dfe``. Against the RTL
+before that change, ``lq_eq_dfe`` has 273 more cells, 178 more registers and
+72 um2 more area. The offsets take 48 bits where h1 took 11, in the pending
+and active sets, in the set register at F1 and in the three DFE stages that
+carry them. ``lq_eq_ffe`` carries the field as zeros, which synthesis
+removes.
 
 Synthesis spends the clock's spare time on area, so the small margin does not
-mark a slow path. In ``lq_eq_ffe`` the latest path runs from the input
-samples (``ing_data_i2``) to ``ffe_z_f1``, and in ``lq_eq_dfe`` it runs from ``paddr`` to the amplitude
-accumulator of the calibration (``ampl_acc``), away from the DFE.
+mark a slow path. In both variants the latest path runs from a registered
+copy of the recoded coefficient set (``ffe_copy_one_i2`` in ``lq_eq_ffe``,
+``ffe_copy_enable_i2`` in ``lq_eq_dfe``) to ``ffe_z_f1``, away from the DFE
+and the offsets.

@@ -120,12 +120,15 @@ Checker                 Bound to            Checks
                         ``lq_slicer``,      0 or 1
                         ``lq_dfe``
 ``lq_coef_sva``         ``lq_coef``         active set changes only with a word,
-                                            every accepted commit applied once
+                                            every accepted commit applied once,
+                                            h1 offsets of the set's own h1
 ``lq_ingress_sva``      ``lq_ingress``      valid pipeline, ``los`` changes only with
                                             its interrupt, saturation count and
                                             calibration run control
 ``lq_dfe_sva``          ``lq_dfe``          decisions and carry against the serial
-                                            recursion, as in the proof
+                                            recursion, as in the proof, and the
+                                            offsets of every word's set against
+                                            its h1
 ``lq_adapt_sva``        ``lq_adapt``        every ring slot read once or discarded,
                                             tracking cadence, pinned main tap,
                                             commit spacing, no commit while halted
@@ -174,7 +177,9 @@ decisions and the corrected samples of ``lq_dfe`` equal the serial decision
 recursion carried across words, with each corrected sample formed as
 floor(z - h1 x A) at the scale of h1 and shifted down. The inputs are
 free: z values, adjusted thresholds and h1 change on every word, with
-arbitrary valid gaps and reset.
+arbitrary valid gaps and reset. The h1 offsets of a word's set are assumed
+to be ceil and floor of its h1 times 1 and 3, which the coefficient proof
+shows for every set that ``lq_coef`` gives out.
 It is an unbounded proof by k-induction of depth 6, run at 8 and at 20 lanes,
 and a cover task of 16 cycles shows a carry of 3, a carry across a valid gap
 and a carry after a reset under traffic.
@@ -185,8 +190,10 @@ the shadow set evaluated at its acceptance by an independent gate evaluation
 (which keeps tap P + 1 ungated in adaptation commits), that the active set
 changes only on a load and then to the announced next set, that the tag is
 the commit count modulo 4, and that every adjusted threshold is
-T_j + ceil(h1 x A) of its own set. The last is checked as the smallest whole
-z LSB at or above the exact sum. It is an unbounded proof by k-induction of
+T_j + ceil(h1 x A) and every h1 offset ceil or floor of h1 times 1 or 3 of
+its own set. Both are checked at the scale of h1, as the whole z LSB at
+or above (ceil) or at or below (floor) the exact value. It is an unbounded
+proof by k-induction of
 depth 4 with lemmas on the pending set, and a cover task of 12 cycles shows
 an adaptation commit accepted in the cycle a pending one is applied and one
 dropped while a commit is pending.
@@ -651,19 +658,26 @@ was drawn on with its old and new text. The fault is applied to that line
 while it holds the old text, and otherwise to the one line of the file that
 does. A surviving fault is either killed by a new test or shown to be
 equivalent, and at most two are waived with a reason in
-``dv/mutants/waivers.tsv``. The last run of ``make mutants`` gave the
-results in the following table.
+``dv/mutants/waivers.tsv``. A survivor listed in ``dv/mutants/equiv.tsv`` is
+proved equal to the unmutated unit by eqy, on a copy of the RTL with the
+fault applied, at every lane count of its row (``make mut_equiv``). The
+partitions of the proof are cut at the matched registers, so the proof holds
+from every register state. ``make mutants`` runs that proof for such a
+survivor and counts it as passed only when the proof passes. The following
+table gives the result of the last run of each row. The 12 rows of
+``lq_dfe.v`` and ``lq_coef.v`` ran on version 1.1, and the others on the RTL
+before the h1 offsets moved into the coefficient set.
 
-==========================================  ======  ======  ========
-Catching test                               Faults  Killed  Waived
-==========================================  ======  ======  ========
-Top-level tests, both variants at 20 lanes  22      21      1 (M40)
-Top-level tests, ``lq_eq_ffe`` at 20 lanes  2       2       0
-FFE unit testbench                          3       3       0
-DFE unit testbench                          7       6       0
-Adaptation unit testbench                   2       1       1 (M35)
-All                                         36      33      2
-==========================================  ======  ======  ========
+==========================================  ======  ======  ========  =================
+Catching test                               Faults  Killed  Waived    Proved equivalent
+==========================================  ======  ======  ========  =================
+Top-level tests, both variants at 20 lanes  22      21      1 (M40)   0
+Top-level tests, ``lq_eq_ffe`` at 20 lanes  2       2       0         0
+FFE unit testbench                          3       3       0         0
+DFE unit testbench                          7       6       0         1 (M72)
+Adaptation unit testbench                   2       1       1 (M35)   0
+All                                         36      33      2         1
+==========================================  ======  ======  ========  =================
 
 Both waived faults are equivalent. M35 changes the default value of the ring
 read multiplexer, which a slot index of a word in flight never selects,
@@ -672,9 +686,13 @@ step length in the default branch of the sequencer, which serves IDLE, TRACK
 and step codes that the state never takes, and in none of them does a step
 end. M72, drawn over the DFE after the h1 change, sets the default of the
 adaptation and monitor pick to ones. Every select code is covered by the
-pick's loops, so the default is always overwritten and the fault is
-equivalent by reasoning too, but it is not waived and is reported as a known
-survivor (`Known issues <known_issues.rst>`__, section 2).
+pick's loops, so the default is always overwritten. It is not waived but
+proved equivalent by ``make mut_equiv``, which shows ``lq_dfe`` with the fault
+equal to ``lq_dfe`` without it at LANES 2, the smallest size that builds, and
+at LANES 8, the size of the DFE proof. At LANES 8 the proof has 4,047
+partitions and took 23 minutes with three jobs on a loaded machine. As a
+check of the flow, the same target with row M73 (a select compare inverted)
+fails at LANES 2 on the pick.
 
 9. Netlist checks
 =================
