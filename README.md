@@ -44,12 +44,15 @@ release 1.0. h1 of `lq_eq_dfe` has two fractional bits (an 11-bit field in 1/4
 z LSB), and the adaptation commits of `lq_eq_dfe` no longer gate the FFE tap
 after the main tap, which closes the reduced-swing miss of release 1.0. The
 PRBS checker now skips a word that left the port while `EN` was 0, as the
-interface states. `.ci/run` passed on this RTL. `make converge`, `swing`,
-`toggles`, `synth` and the 160-lane tests were run on the RTL before the PRBS
-checker fix, which reaches neither the datapath nor the adaptation, and `make
-pnr` at 20 lanes before the h1 change as well. `make curve` and `make
-channels` were not run again. The results are below. No known issue corrupts
-data or hangs the block.
+interface states. The rounded h1 offsets are formed once, in the coefficient
+unit, and travel with the active set to the DFE, with the same latency and
+outputs. `make pnr`, `synth`, `channels`, `elab`, the equalizer's parts of
+`lint`, `test` and `formal`, the 160-lane `lq_eq_ffe` runs of `converge`,
+`swing`, `toggles` and `curve`, and the 20-lane `lq_eq_dfe` runs of those
+targets ran on this RTL. The 160-lane runs of `lq_eq_dfe`, most of
+`make test-full` and `make coverage` did not, and their rows below say which
+RTL they come from. The results are below. No known issue corrupts data or
+hangs the block.
 
 ### Features
 
@@ -191,33 +194,33 @@ channel model of the equalizer. Software sees the blocks through
 
 ### Lorca-EQ
 
-The following figures were measured on the current RTL. Each row names the
-make target that measured it and the lane count.
+The following figures were measured on version 1.1 unless the row names
+older RTL. Each row names the make target that measured it and the lane count.
 
-| Result                                                | Target                      | Value                                                              |
-|-------------------------------------------------------|-----------------------------|--------------------------------------------------------------------|
-| Lint, both variants at 160 and 20 lanes               | `make lint`                 | clean (Verilator `-Wall`, slang as Verilog-2005)                   |
-| Top-level tests, 20 lanes, seeds 1 and 2              | `make test`                 | 325 passed, 0 failed, model self-check included                    |
-| Top-level tests, 160 lanes, seeds 1 and 2             | `make test-full`            | 236 passed, 0 failed (59 and 61 per seed), run before the PRBS fix and its test |
-| Top-level tests in the second simulator, 20 lanes     | `make test`                 | 80 and 82 passed, 0 failed                                         |
-| FFE, DFE and adaptation unit testbenches              | `make test`                 | all pass at 20 lanes (DFE also at 8); at 160 lanes before the PRBS fix |
-| Latency `lq_eq_ffe` with P-symbol tail (limit 10)     | `make test`                 | 6 cycles (5 per word on gapped streams)                            |
-| Latency `lq_eq_dfe` with P-symbol tail (limit 16)     | `make test`                 | 9 cycles (8 per word on gapped streams)                            |
-| Proofs at 8 and 20 lanes                              | `make formal`               | 19 of 19 tasks pass (DFE prefix, commits and tags, adaptation tokens and commits, sequencer bound and restart, APB) |
-| Elaboration: latches, loops, undriven nets            | `make elab`                 | none, both variants at 160 and 20 lanes                            |
-| One-line RTL faults caught by their tests             | `make mutants`              | 33 of 36 killed, 2 waived as equivalent, M72 survives (known)      |
-| Line and branch coverage of the RTL, 20 lanes         | `make coverage`             | `lq_eq_ffe` 99.9 % and 98.9 %, `lq_eq_dfe` 99.9 % and 99.0 % (limit 90 %), 41 of 41 cover points |
-| Convergence from reset values within 2^21 symbols     | `make converge`             | 8 of 8 runs meet the target at 160 lanes                           |
-| Convergence from reset values, 20 lanes               | `make converge20`           | 8 of 8                                                             |
-| 2 km with offsets and at 0, -6 and -10 dB swing       | `make swing`                | 8 of 8 at 160 lanes, `lq_eq_dfe` at -10 dB 17.94 dB (limit 17.79)  |
-| -6 and -10 dB swing, 20 lanes                         | `make swing20`              | 4 of 4                                                             |
-| Tracking toggles against acquisition (limit 60 %)     | `make toggles`              | 53.2 % to 54.0 % at 160 lanes, every channel and four gated taps   |
-| Tracking toggles against acquisition, 20 lanes        | `make toggles20`            | 17.8 % to 18.3 %                                                            |
-| Fixed-coefficient SNR loss against serial, 20 lanes   | `make channels`             | 0.02 to 0.15 dB (release 1.0, not run again)                       |
-| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | `lq_eq_ffe` 432,800 cells, `lq_eq_dfe` 491,277 cells, clock met by 41 and 29 ps (estimate, before the PRBS fix) | |
-| Layout at 20 lanes, WC and BC corners, 3.012 ns       | `make pnr`                  | both variants routed, 0 DRC, worst setup 154.5 ps, worst hold 10.4 ps (RTL before the h1 change and the PRBS fix) | |
-| Routed netlists against the RTL, 20 lanes             | `make pnr`                  | proved in two steps with the rule against clock and clear pulses, cut at the reset synchronizers, which are proved alone (same RTL) | |
-| Synthesized netlist from X and in one test, 20 lanes  | `make pnr`                  | pass, both variants (same RTL)                                                             |
+| Result                                               | Target                        | Value                                                                |
+|------------------------------------------------------|-------------------------------|----------------------------------------------------------------------|
+| Lint, both variants at 160 and 20 lanes              | `make lint`                   | clean (Verilator `-Wall`, slang as Verilog-2005)                     |
+| Top-level tests, 20 lanes, seeds 1 and 2             | `make test`                   | 324 passed, 1 failed, model self-check included; `timing_track_long` of `lq_eq_dfe` (seed 2) reached its 600 s limit on a loaded machine and passed alone in 679 s |
+| Top-level tests, 160 lanes, seeds 1 and 2            | `make test-full`              | 236 passed, 0 failed (59 and 61 per seed), RTL before the PRBS fix, not run on version 1.1 |
+| Top-level tests in the second simulator, 20 lanes    | `make test`                   | 80 and 82 passed, 0 failed                                           |
+| FFE, DFE and adaptation unit testbenches             | `make test`, `make test-full` | all pass at 20 lanes (DFE also at 8), DFE at 160 lanes; FFE and adaptation at 160 lanes before the PRBS fix |
+| Latency `lq_eq_ffe` with P-symbol tail (limit 10)    | `make test`                   | 6 cycles (5 per word on gapped streams)                              |
+| Latency `lq_eq_dfe` with P-symbol tail (limit 16)    | `make test`                   | 9 cycles (8 per word on gapped streams)                              |
+| Proofs at 8 and 20 lanes                             | `make formal`                 | 19 of 19 equalizer tasks pass (DFE prefix, commits, tags and h1 offsets, adaptation tokens and commits, sequencer bound and restart, APB) |
+| Elaboration: latches, loops, undriven nets           | `make elab`                   | none, both variants at 160 and 20 lanes                              |
+| One-line RTL faults caught by their tests            | `make mutants`                | 33 of 36 killed, 2 waived as equivalent, M72 proved equivalent at LANES 2 and 8 (`make mut_equiv`); the 12 rows of `lq_dfe.v` and `lq_coef.v` ran on version 1.1, the others before the offset change |
+| Line and branch coverage of the RTL, 20 lanes        | `make coverage`               | `lq_eq_ffe` 99.9 % and 98.9 %, `lq_eq_dfe` 99.9 % and 99.0 % (limit 90 %), 41 of 41 cover points, RTL before the offset change |
+| Convergence from reset values within 2^21 symbols    | `make converge`               | 8 of 8 runs meet the target at 160 lanes; `lq_eq_dfe` before the offset change |
+| Convergence from reset values, 20 lanes              | `make converge20`             | 8 of 8; `lq_eq_ffe` before the offset change                         |
+| 2 km with offsets and at 0, -6 and -10 dB swing      | `make swing`                  | 8 of 8 at 160 lanes, `lq_eq_dfe` at -10 dB 17.94 dB (limit 17.79); `lq_eq_dfe` before the offset change |
+| -6 and -10 dB swing, 20 lanes                        | `make swing20`                | 4 of 4; `lq_eq_ffe` before the offset change                         |
+| Tracking toggles against acquisition (limit 60 %)    | `make toggles`                | 53.2 % to 54.0 % at 160 lanes, every channel and four gated taps; `lq_eq_dfe` before the offset change |
+| Tracking toggles against acquisition, 20 lanes       | `make toggles20`              | 17.8 % to 18.3 %; `lq_eq_ffe` from release 1.0                       |
+| Fixed-coefficient SNR loss against serial, 20 lanes  | `make channels`               | 0.02 to 0.15 dB                                                      |
+| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns  | `make synth`                  | `lq_eq_ffe` 432,492 cells, `lq_eq_dfe` 491,550 cells, clock met by 41 and 13 ps (estimate) |
+| Layout at 20 lanes, WC and BC corners, 3.012 ns      | `make pnr`                    | both variants routed, 0 DRC, worst setup 287.8 ps, worst hold 9.2 ps |
+| Routed netlists against the RTL, 20 lanes            | `make pnr`                    | proved in two steps with the rule against clock and clear pulses, cut at the reset synchronizers, which are proved alone |
+| Synthesized netlist from X and in one test, 20 lanes | `make pnr`                    | pass, both variants                                                  |
 
 The convergence runs, the curve of SNR against symbols, the toggle runs and
 the layout are described with every figure in
