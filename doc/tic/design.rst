@@ -35,9 +35,10 @@ Module               Function
 
 The reset synchronizer ``lq_reset_sync`` is shared with the other Lorca
 blocks. One instance releases the register file, the codes and the loop
-accumulators from ``rst_n``. A second one also takes ``CTRL.SOFT_RESET`` as
-data and releases the statistics, estimation, loop update logic and
-sequencer.
+accumulators from ``rst_n``. A second one also takes ``CTRL.SOFT_RESET`` and
+its next value as data, so that the soft reset reaches the statistics,
+estimation, loop update logic and sequencer in the cycle after the write and
+releases them two edges after the bit is cleared.
 
 2. Pipeline
 ===========
@@ -68,7 +69,10 @@ multiplier, and eT as the difference of neighbouring pair statistics. The
 errors leave as a stream, one sub-ADC per cycle, to the loops, which form the
 updates with one shifter per trim and add up the common parts. The
 accumulators and codes of all sub-ADCs change together: the accumulators in
-cycle t + T_U - 1 and the codes in cycle t + T_U.
+cycle t + T_U - 1 and the codes in cycle t + T_U. A new snapshot restarts the
+error stream at sub-ADC 0, and the loops restart their common-part sums with
+it, which happens only after a cancelled update, when the next window can end
+before the stream of the cancelled one.
 
 3. Unit boundaries
 ==================
@@ -156,7 +160,11 @@ code                  7 bits signed     -63 to +63
 
 The block has no RAM. The bulk of the logic is the per-lane stage (320
 absolute values and the full-scale flags at 160 lanes) and the 64 sum trees
-of 10 leaves. The planning estimate is 30,000 to 50,000 cells and 8,000 to
-10,000 flip-flops, and the synthesized figures are in the `Results
-<results.rst>`__. Layout runs the whole block at 160 lanes if synthesis
-gives fewer than 40,000 cells, and at 32 lanes otherwise.
+of 10 leaves. The planning estimate was 30,000 to 50,000 cells and 8,000 to
+10,000 flip-flops. The registers listed above already come to about 9,500
+(input register 1,120, per-lane stage 2,400, tree stages 1,150, window sums
+and snapshot 3,600, accumulators and codes 1,250) before the update slots,
+estimation, sequencer and register file, and synthesis at 160 lanes gives
+59,729 cells and 11,235 flip-flops (`Results <results.rst>`__). Layout runs
+the whole block at 160 lanes if synthesis gives fewer than 40,000 cells, and
+at 32 lanes otherwise, so its size is 32 lanes.

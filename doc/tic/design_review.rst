@@ -78,3 +78,76 @@ checks and at 160 lanes under ``make test-full``.
      - The estimate is 8,000 to 10,000 flip-flops and 30,000 to 50,000
        cells (`Design <design.rst>`__, section 5).
      - ``make synth`` at 160 lanes (`Results <results.rst>`__).
+
+2. Findings on the specification
+================================
+
+The specification was reviewed again after the RTL was written, because it
+fixes details that the plan left open (the sign-error skew loop, the update
+latency, the settle count after every update, the window latches and the
+refused writes). A reviewer who had no part in it worked cases through the
+interface and the design without the RTL. The following table gives the
+findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1
+     - medium
+     - The snapshot was said to stay constant for T_U + 16 cycles. With
+       ``hold`` in the cycle after a window's last word and ``SETTLE`` at 26
+       or less, the next window of 16 words ends while the first error
+       stream is still running, and the design gave no rule for that.
+     - The promise holds only after an update that is not cancelled, and a
+       new snapshot restarts the error stream and the common-part sums
+       (`Interface <interface.rst>`__, section 8.1, `Design <design.rst>`__,
+       section 2).
+     - ``corner_hold_estimate`` with ``SETTLE`` 0, every cycle against the
+       model.
+   * - R2
+     - medium
+     - ``RUN`` cleared in cycle t + T_U - 1 while the update completes a
+       phase or reaches the lock count: the phase and the lock followed both
+       the window state and the update, and two readings disagreed on the
+       ``TRACK`` and ``LOCK`` bits.
+     - A row of section 10 of the interface: the update's codes, counts and
+       rails appear, the phase and lock go to IDLE and 0, and no ``TRACK`` or
+       ``LOCK`` bit is set. The model and the RTL already did so.
+     - Not reached by a test (see `Known issues <known_issues.rst>`__).
+   * - R3
+     - low
+     - With a PHY delay of exactly 64 cycles, lane 0 of a window's first
+       sampled word was paired with a sample taken with the old codes.
+     - The codes must reach the samples within ``SETTLE`` - 1 cycles
+       (`Interface <interface.rst>`__, section 2.2). The PHY model delays
+       them by 48.
+     - The target runs of `Results <results.rst>`__.
+   * - R4
+     - low
+     - The registers the design lists already come to about 9,500
+       flip-flops, above the estimate of 8,000 to 10,000 once the update
+       slots and control are added.
+     - The estimate is replaced by the synthesized figures (`Design
+       <design.rst>`__, section 5).
+     - ``make synth`` at 160 lanes.
+   * - R5
+     - low
+     - Lock counts only the enabled loops, so with an offset of 6 LSB it is
+       reported in the OFFSET phase after 14 windows, before the gain and
+       skew loops have run.
+     - None. Lock means that the running loops have settled, and it is
+       listed in the `Known issues <known_issues.rst>`__.
+     - ``seq_lock``.
+   * - R6
+     - low
+     - The design said that the soft reset enters its synchronizer as data,
+       which read as an assertion two cycles after the write.
+     - The design states that the bit and its next value enter as data, so
+       the engine is in reset from the cycle after the write.
+     - ``reset_soft_traffic`` and the model's reset timing.

@@ -89,9 +89,11 @@ skew        delays the sub-ADC's sampling instant by c x LSB_T
 
 The codes come from registers, are 0 after ``rst_n`` and never take the value
 -64. They change only in the cycle after an update (section 5.4) and after an
-accepted code write (section 6.3). The engine expects every code change to
-reach the samples within 64 cycles, and waits ``SETTLE`` valid words after
-every update before it samples again (section 4.3).
+accepted code write (section 6.3). The engine waits ``SETTLE`` valid words
+after every update before it samples again (section 4.3), and it expects
+every code change to reach the samples within ``SETTLE`` - 1 cycles (63 at the
+reset value), because lane 0 of the first sampled word is paired with the
+last sample of the word before it.
 
 3. Statistics
 =============
@@ -430,9 +432,10 @@ set is unmapped. Reads return signed fields sign-extended to 32 bits and
 unsigned fields zero-extended. Reserved bits read 0 and are ignored on write.
 
 No value of the map is wider than 32 bits. The statistics are read from the
-window snapshot, which stays constant for at least T_U + 16 cycles after it
-changes, and ``SNAPSHOTS`` tells software whether a new snapshot arrived
-between two reads.
+window snapshot. After a window whose update is not cancelled, the snapshot
+stays constant for at least T_U + 16 cycles. After a cancelled update the
+next window can start sooner, and ``SNAPSHOTS`` tells software whether a new
+snapshot arrived between two reads.
 
 8.2 Errors
 ----------
@@ -586,6 +589,12 @@ register or resource. A model can be written from it together with sections
      - The accumulators keep the values the update gave them in cycle
        t + T_U - 1, and no code, count, status or interrupt bit of that
        update changes.
+   * - ``RUN`` cleared in cycle t + T_U - 1, and the update completes a
+       phase or reaches the lock count
+     - The codes, accumulators, ``UPDATES``, rail bits and ``LOW_SIGNAL`` of
+       the update appear from cycle t + T_U + 1. The phase and the lock count
+       go to IDLE and 0 with the window state, and no ``TRACK`` or ``LOCK``
+       bit is set.
    * - ``RUN`` cleared in cycle t + T_U - 1 and a code write right after
      - Cannot meet. The next access cycle comes two cycles later at the
        earliest, after the codes of the update have moved, and the write

@@ -52,6 +52,12 @@ left as they are.
   its accumulator, which costs about 0.2 dB of SNDR on average on the sine
   at 0.41 fs, so that target keeps a margin of only 0.1 to 0.4 dB.
 * The tracking toggles were counted on seed 1 of every stimulus only.
+* Lock counts only the loops enabled for the window, so it can be reported
+  in the OFFSET or GAIN phase once those loops settle, before the skew loop
+  has run. Software should take lock as settled only in TRACK.
+* ``RUN`` cleared in the cycle an update is applied, while that update
+  completes a phase or reaches the lock count, has an outcome in the
+  interface that no test reaches.
 * The proof of mutant M82 from reset takes about 14 minutes of one core in
   ``make mutants``.
 * A code write cannot meet the code step of an update through APB3, so the
