@@ -287,3 +287,24 @@ Note that the code hysteresis of tracking lets a skew code rest up to one
 code from its accumulator, which alone costs about 0.2 dB on average at
 0.41 fs. The 0.5 dB limit at that frequency therefore has a margin of one to
 four tenths of a dB at every register setting.
+
+8. Synthesis
+============
+
+``make synth`` synthesizes ``lq_tic`` at LANES = 160 and SUBADCS = 16 for
+ASAP7 at the slow corner with ``syn/lq_tic.sdc`` (3,012 ps). The figures are
+given in the following table. The slack is the synthesis estimate of the
+layout, because the block is not laid out.
+
+==============================  =================================
+Figure                          Value
+==============================  =================================
+Cells                           59,729
+Flip-flops                      11,235
+Area                            9,109 um2
+Clock                           met with 166 ps to spare
+Latest path                     sequencer phase to a loop slot
+==============================  =================================
+
+The cell count is above the 40,000 cells up to which the whole block is laid
+out at the shipped size, so its layout size is 32 lanes.
