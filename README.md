@@ -1,9 +1,10 @@
 # Lorca
 
 Lorca is a repository of receive DSP blocks for 800G-DR8 optical modules,
-written in Verilog-2005. It holds two blocks, each usable alone with its own
-top, ports, registers, datasheet and checks: the Lorca-EQ equalizer and the
-Lorca-SD sequence detector.
+written in Verilog-2005. It holds three blocks, each usable alone with its
+own top, ports, registers, datasheet and checks: the Lorca-EQ equalizer, the
+Lorca-SD sequence detector and the Lorca-TIC calibration engine of the
+time-interleaved ADC.
 
 ## Lorca-EQ
 
@@ -129,6 +130,53 @@ datasheet and checks.
 - APB3 register port without wait states, `rst_n` and a soft datapath reset,
   each specified alone.
 
+## Lorca-TIC
+
+Lorca-TIC (`lq_tic`) is the background calibration engine of the receiver's
+16-way time-interleaved ADC. It watches the same 160 seven-bit samples per
+clock at 332.03 MHz that the equalizer takes, estimates the offset, gain and
+sampling-time mismatch of every sub-ADC from live traffic, and drives the
+PHY's offset, gain and skew trim codes. It adds nothing to the data path. It
+is a block of its own with its own ports, registers, datasheet and checks.
+
+```
+             +--------------+   +-----------------+   +-------------+   +-------------+
+ adc_data -->| lq_tic_stats |-->| lq_tic_estimate |-->| lq_tic_loop |-->| lq_tic_trim |--> trim_offset
+ 1120 bits   | sampled words|   | means, eO, eG,  |   | accumulators|   | code        |--> trim_gain
+             | per-lane abs,|   | normalized skew |   | steps, rails|   | registers   |--> trim_skew
+             | sum trees,   |   | error, one      |   | rate limit, |   +-------------+    3 x 112 bits
+             | window sums, |   | sub-ADC a cycle |   | hysteresis  |          ^
+             | snapshot     |   +-----------------+   +-------------+          | code writes
+             +--------------+                                ^                 |
+        sample |  ^ snapshot                                 | update          |
+               v  |                                          |                 |
+             +-----------------------------------------------------+   +---------------+
+ hold ------>| lq_tic_seq: windows, decimation, settle count,      |<->| lq_tic_regs   |<--> APB3
+             | phases OFFSET, GAIN, SKEW, TRACK, lock, interrupts  |   | registers     |--> irq
+             +-----------------------------------------------------+   +---------------+
+```
+
+### Features
+
+- Every valid word of 160 samples accepted, no stall, no effect on the
+  stream.
+- Per-sub-ADC window sums of x, abs(x), abs(x - x_prev) and full-scale
+  samples over 2^WINDOW sampled words, with a snapshot that software reads.
+- Offset, gain and gain-normalized skew errors, each target minus measured,
+  with shifts and one pipelined multiplier stepped over the 16 sub-ADCs.
+- Loop accumulators with power-of-two acquisition and tracking steps. The
+  common part of the gain and skew updates is removed exactly, so no sub-ADC
+  is pinned and the common gain and delay stay where the PHY put them.
+- Rails, a rate limit per update (`MAX_STEP` for offset and gain, one code
+  for skew) and a hysteresis of half a code in tracking.
+- Bring-up sequencer (offset, gain, skew, tracking) from the register reset
+  values, a settle count after every update, `hold`, low-signal windows,
+  lock detection and interrupts, and manual control of any set of loops.
+- In tracking the statistics sample one word in 64, and the engine's register
+  toggles drop to 3.2 to 3.6 % of acquisition.
+- APB3 register port without wait states, `rst_n` and a soft reset that keeps
+  the codes and accumulators, each specified alone.
+
 ## Build and test
 
 Verilator 5.052, slang, Verible, Yosys with SymbiYosys and a C++17 compiler
@@ -137,15 +185,17 @@ flow is described in [tools/README.rst](tools/README.rst).
 
 ```
 make lint         # Verilator -Wall and slang: equalizer at 160 and 20 lanes,
-                  # lq_sd at 320, 32 and 8 lanes, and lq_sd's size check
-make test         # unit benches, models' self-checks and top-level tests of both blocks,
-                  # reduced sizes
+                  # lq_sd at 320, 32 and 8 lanes, lq_tic at 160, 32 and 8,
+                  # and the size checks of lq_sd and lq_tic
+make test         # unit benches, models' self-checks and top-level tests of
+                  # every block, reduced sizes
 make test-full    # unit benches and top-level tests at the shipped sizes
 make elab         # elaboration by synthesis: latches, loops, undriven nets
-make formal       # proofs of both blocks
+make formal       # proofs of every block
 make mutants      # deliberate one-line RTL faults, each against its test
 make coverage     # equalizer line and branch coverage and cover points
 make sd_coverage  # lq_sd line and branch coverage and cover points
+make tic_coverage # lq_tic line and branch coverage and cover points
 make converge     # equalizer convergence target on the four channels, 160 lanes
 make swing        # equalizer, 2 km with sub-ADC offsets and at reduced swing, 160 lanes
 make curve        # equalizer SNR against symbols from cold, block and serial
@@ -154,7 +204,14 @@ make channels     # equalizer fixed-coefficient runs on the four channels
 make sd_detect    # lq_sd detection targets, 320 lanes
 make sd_detect32  # lq_sd detection targets, 32 lanes
 make sd_noise_gen # lq_sd noise levels of the detection stimuli (generator)
-make synth        # synthesis for ASAP7: equalizer at 160 lanes, lq_sd at 320
+make tic_theory   # lq_tic PHY model at codes 0 and at the best codes
+make tic_acquire  # lq_tic acquisition targets, 160 lanes
+make tic_acquire32 # lq_tic acquisition on both sines, 32 lanes
+make tic_track    # lq_tic acquisition and tracking targets, 160 lanes
+make tic_toggles  # lq_tic register toggles of tracking against acquisition
+make tic_with_eq  # lq_tic and lq_eq_dfe on one ADC stream, 80 lanes
+make synth        # synthesis for ASAP7: equalizer and lq_tic at 160 lanes,
+                  # lq_sd at 320
 make pnr          # layout of both equalizer variants at 20 lanes and lq_sd at 32,
                   # netlist checks (PNR_TOPS=lq_sd for lq_sd alone)
 ```
@@ -164,13 +221,15 @@ make pnr          # layout of both equalizer variants at 20 lanes and lq_sd at 3
 
 Every build goes into `build/`. Each test program ends with a line
 `N passed, N failed`. Continuous integration runs `.ci/run`, which calls
-`make lint test elab formal mutants coverage sd_coverage converge20 swing20
-toggles20 sd_detect32 tic_acquire32` and sums the results. A known failure, listed in the
+`make lint test elab formal mutants coverage sd_coverage tic_coverage
+converge20 swing20 toggles20 sd_detect32 tic_acquire32` and sums the
+results. A known failure, listed in the
 datasheet's known issues, is printed as `KNOWN` and counted neither as passed
 nor as failed. `make test` runs the equalizer at 20 lanes (the DFE unit
-bench also at 8) and lq_sd at 32, 8 and 40 lanes. `test-full`, `converge`,
-`swing`, `curve`, `toggles`, `sd_detect` and `synth` run outside it at the
-shipped sizes of 160 and 320 lanes, and `pnr` runs outside it at 20 lanes
+bench also at 8), lq_sd at 32, 8 and 40 lanes and lq_tic at 32 and 8 lanes.
+`test-full`, `converge`, `swing`, `curve`, `toggles`, `sd_detect`, the
+lq_tic targets but `tic_acquire32`, and `synth` run outside it at the
+shipped sizes of 160 and 320 lanes (`tic_with_eq` at 80), and `pnr` runs outside it at 20 lanes
 for both equalizer variants and at 32 lanes for lq_sd, the reduced sizes at
 which the blocks are laid out whole.
 
@@ -184,11 +243,12 @@ test runs twice.
 
 ## Documents
 
-The datasheets are in [doc/](doc/index.rst) for Lorca-EQ and in
-[doc/sd/](doc/sd/index.rst) for Lorca-SD: design, interface and register
-map, results, verification plan, design review and known issues, and the
-channel model of the equalizer. Software sees the blocks through
-`sw/lq_eq_regs.h` and `sw/lq_sd_regs.h`.
+The datasheets are in [doc/](doc/index.rst) for Lorca-EQ, in
+[doc/sd/](doc/sd/index.rst) for Lorca-SD and in [doc/tic/](doc/tic/index.rst)
+for Lorca-TIC: design, interface and register map, results, verification
+plan, design review and known issues, and the channel model of the
+equalizer. Software sees the blocks through `sw/lq_eq_regs.h`,
+`sw/lq_sd_regs.h` and `sw/lq_tic_regs.h`.
 
 ## Results
 
@@ -263,3 +323,31 @@ the layout are described in [doc/sd/results.rst](doc/sd/results.rst). The
 `make synth` ran at 320 lanes, and `make pnr PNR_TOPS=lq_sd`
 at 32 lanes. Timing at 320 lanes is the synthesis estimate, because only the
 32-lane size is laid out. The other rows name their lane count.
+
+### Lorca-TIC
+
+The following figures were measured on the current RTL. Each row names the
+make target that measured it and the lane count.
+
+| Result                                                | Target                      | Value                                                              |
+|-------------------------------------------------------|-----------------------------|--------------------------------------------------------------------|
+| Lint at 160, 32 and 8 lanes, and the size check       | `make lint`                 | clean (Verilator `-Wall`, slang as Verilog-2005), 5 illegal sizes refused |
+| Top-level tests, 32 and 8 lanes, seeds 1 and 2        | `make test`                 | 32 passed, 0 failed per size and seed, every cycle against the model, with the bound checkers |
+| Top-level tests, 160 lanes, seeds 1 and 2             | `make test-full`            | 32 passed, 0 failed per seed                                        |
+| Top-level tests in the second simulator, 8 and 32 lanes | `make test`               | 31 and 31 passed, 0 failed, before the 32nd test was added          |
+| Model self-check, statistics unit bench              | `make test`                 | 133 and 24 passed, 0 failed                                         |
+| Proofs at 8 lanes and 4 sub-ADCs                      | `make formal`               | 4 of 4 tasks pass: window sums (bounded, 12 cycles), code steps (bounded, 4 cycles from a free state), accumulator sums (bounded, 9 cycles, 4 lanes, reset steps), settle count (unbounded) |
+| Elaboration: latches, loops, undriven nets            | `make elab`                 | none, 160 and 32 lanes                                              |
+| One-line RTL faults caught by their tests             | `make mutants`              | rows M74 to M103: 26 killed, 2 proved equivalent from reset (M81, M82), 2 waived (M75, M88) |
+| Line and branch coverage of the lq_tic RTL, 32 and 8 lanes | `make tic_coverage`    | 100 % and 100 % (limit 90 %), 32 of 32 cover points                 |
+| Acquisition from codes 0 in 2^26 samples, 4 stimuli x 4 seeds | `make tic_acquire`  | 16 of 16 meet the targets at 160 lanes: sines -0.16 to +0.02 dB SNDR (limit -0.5), channels -0.03 to -0.07 dB equalized SNR (limit -0.2) against the best codes |
+| A further 2^26 samples in TRACK                       | `make tic_track`            | 32 of 32 checks at 160 lanes, worst -0.27 dB (sine at 0.41 fs)      |
+| Acquisition on both sines, 32 lanes                   | `make tic_acquire32`        | 2 of 2, -0.01 and -0.33 dB                                          |
+| Tracking toggles against acquisition (limit 5 %)      | `make tic_toggles`          | 3.24 % to 3.55 % at 160 lanes, seed 1 of every stimulus             |
+| Engine and `lq_eq_dfe` on one stream, 2 km            | `make tic_with_eq`          | 80 lanes: equalizer SNR 18.31 dB (limit 18.22) passes, SER 2.08e-4 against 2.05e-4 misses (known issue) |
+| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | 59,729 cells, 11,235 flip-flops, clock met by 166 ps (estimate)     |
+
+The PHY model, the stimuli, the best codes and every run are described in
+[doc/tic/results.rst](doc/tic/results.rst). The equalizer run, the layout
+that has not been made and the limitations are listed in
+[doc/tic/known_issues.rst](doc/tic/known_issues.rst).
