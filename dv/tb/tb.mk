@@ -10,7 +10,9 @@ TB_CONFIGS  ?= ffe20 dfe20
 TB_SEEDS    ?= 1 2
 TB_JOBS     ?= 3
 TB_OPT      ?= -O1
-TB_TIMEOUT  ?= 600
+# The wall-clock limit only stops a run that hangs, and the tests' cycle
+# watchdogs decide. timing_track_long of dfe20 took 679 s on a loaded machine.
+TB_TIMEOUT  ?= 1800
 TB_RUN_JOBS ?= 8
 TB_RUN_ARGS ?=
 # Set by make test: the run of seed COV_SEED of a configuration with a
