@@ -21,9 +21,9 @@ Check                           State on version 1.1
                                 change (``curve`` from release 1.0). ``lq_eq_dfe``
                                 ran at 20 lanes instead (``converge20``, ``swing20``,
                                 ``toggles20``, ``curve20``).
-``make test-full``              Only the DFE unit testbench at 160 lanes ran. The
-                                160-lane top-level tests and the FFE and adaptation
-                                unit testbenches come from the RTL before the PRBS
+``make test-full``              Only the DFE and FFE unit testbenches at 160 lanes
+                                ran. The 160-lane top-level tests and adaptation
+                                unit testbench come from the RTL before the PRBS
                                 checker fix, and Lorca-SD's 320-lane part was not
                                 run.
 ``make test``, ``make formal``  Every equalizer part ran. Lorca-SD's parts were
