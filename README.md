@@ -263,7 +263,7 @@ older RTL. Each row names the make target that measured it and the lane count.
 | Top-level tests, 20 lanes, seeds 1 and 2             | `make test`                   | 324 passed, 1 failed, model self-check included; `timing_track_long` of `lq_eq_dfe` (seed 2) reached its 600 s limit on a loaded machine and passed alone in 679 s |
 | Top-level tests, 160 lanes, seeds 1 and 2            | `make test-full`              | 236 passed, 0 failed (59 and 61 per seed), RTL before the PRBS fix, not run on version 1.1 |
 | Top-level tests in the second simulator, 20 lanes    | `make test`                   | 80 and 82 passed, 0 failed                                           |
-| FFE, DFE and adaptation unit testbenches             | `make test`, `make test-full` | all pass at 20 lanes (DFE also at 8), DFE at 160 lanes; FFE and adaptation at 160 lanes before the PRBS fix |
+| FFE, DFE and adaptation unit testbenches             | `make test`, `make test-full` | all pass at 20 lanes (DFE also at 8), FFE and DFE at 160 lanes; adaptation at 160 lanes before the PRBS fix |
 | Latency `lq_eq_ffe` with P-symbol tail (limit 10)    | `make test`                   | 6 cycles (5 per word on gapped streams)                              |
 | Latency `lq_eq_dfe` with P-symbol tail (limit 16)    | `make test`                   | 9 cycles (8 per word on gapped streams)                              |
 | Proofs at 8 and 20 lanes                             | `make formal`                 | 19 of 19 equalizer tasks pass (DFE prefix, commits, tags and h1 offsets, adaptation tokens and commits, sequencer bound and restart, APB) |
