@@ -48,9 +48,10 @@ proved equivalent (`Verification <verification.rst>`__, section 8) and is no
 longer a known failure.
 
 In one run of ``make test`` on a loaded machine, ``timing_track_long`` of
-``lq_eq_dfe`` at 20 lanes and seed 2 reached its wall-clock limit of 600 s.
-Run alone on the same binary it passed in 679 s, so the limit, not the
-design, ended the run (section 3).
+``lq_eq_dfe`` at 20 lanes and seed 2 reached the wall-clock limit of 600 s
+then in force. Run alone on the same binary it passed in 679 s, so the limit,
+not the design, ended the run. The limit of the top-level runs is now
+1,800 s (section 3).
 
 The reduced-swing miss of release 1.0 (``swing``, 2 km at -10 dB,
 ``lq_eq_dfe`` at 160 lanes) is closed, with 17.94 dB against a limit of
@@ -100,9 +101,15 @@ are left as they are in this release.
   inverter in ``lq_reset_sync``, which no tool checks. The synchronizer is
   proved on its own, register by register. Recovery and removal at the clear
   pins are timed by the sign-off analysis of the layout at both corners.
+* Continuous integration (``.ci/run``) does not fit a two-core machine. It
+  used 4 h 30 min of CPU time and took 56 minutes on six cores. On two cores
+  an earlier, smaller run was still running after 93 minutes, against an aim
+  of 90 and a limit of 120. The mutant builds, which the compiler cache cannot
+  reuse because Verilator renumbers its temporaries after any one-line change,
+  the builds of the second simulator and the proofs take most of the time.
 * ``timing_track_long`` is the longest top-level test. On a heavily loaded
-  machine it can reach its wall-clock limit of 600 s, which fails the run
-  without a finding.
+  machine it can still reach the wall-clock limit of 1,800 s, which fails the
+  run without a finding.
 * That proof shows that the synthesized netlist can replace the RTL, with
   the RTL's registers without reset powering up as serves. The stricter
   proof that both agree after reset whatever those registers hold ended

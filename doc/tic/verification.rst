@@ -66,8 +66,7 @@ Resets and random   ``reset_soft_traffic`` and ``reset_hard_traffic`` (each
 
 The last run gave 32 passed, 0 failed for each of tic8 and tic32 on seeds 1
 and 2 and for tic160 on seeds 1 and 2, with the bound checkers of section 3,
-and 31 of 31 on the second simulator for tic8 and tic32 in a run made before
-the 32nd test was added.
+and 32 of 32 on the second simulator for tic8 and tic32.
 
 3. Proofs and bound checkers
 ============================

@@ -241,6 +241,16 @@ second chain. `make test` runs seed 1 of ffe20 and dfe20 on the coverage
 builds, one test per process, and `make coverage` takes those runs, so no
 test runs twice.
 
+`.ci/run` from a fresh clone of the current code took 55 min 47 s on six
+cores of the eight-core development machine (`taskset -c 2-7`), with 1879
+passed, 0 failed, and used 4 h 30 min of CPU time. It was not timed on all
+eight cores. On two cores (`taskset -c 0,1`) a run of an earlier commit,
+before the Lorca-TIC proofs and checkers, was still running after 93 minutes,
+with `make test` alone at 62 minutes and `make formal` at 27. By its CPU time
+the current suite needs well over two hours on two cores, above the 90-minute
+aim and the 120-minute limit of continuous integration, so it does not fit a
+two-core machine (known issue).
+
 ## Documents
 
 The datasheets are in [doc/](doc/index.rst) for Lorca-EQ, in
@@ -260,7 +270,7 @@ older RTL. Each row names the make target that measured it and the lane count.
 | Result                                               | Target                        | Value                                                                |
 |------------------------------------------------------|-------------------------------|----------------------------------------------------------------------|
 | Lint, both variants at 160 and 20 lanes              | `make lint`                   | clean (Verilator `-Wall`, slang as Verilog-2005)                     |
-| Top-level tests, 20 lanes, seeds 1 and 2             | `make test`                   | 324 passed, 1 failed, model self-check included; `timing_track_long` of `lq_eq_dfe` (seed 2) reached its 600 s limit on a loaded machine and passed alone in 679 s |
+| Top-level tests, 20 lanes, seeds 1 and 2             | `make test`                   | 325 passed, 0 failed, model self-check included, in `.ci/run` with the wall-clock limit at 1,800 s (at 600 s `timing_track_long` of `lq_eq_dfe` once ran out of time on a loaded machine) |
 | Top-level tests, 160 lanes, seeds 1 and 2            | `make test-full`              | 236 passed, 0 failed (59 and 61 per seed), RTL before the PRBS fix, not run on version 1.1 |
 | Top-level tests in the second simulator, 20 lanes    | `make test`                   | 80 and 82 passed, 0 failed                                           |
 | FFE, DFE and adaptation unit testbenches             | `make test`, `make test-full` | all pass at 20 lanes (DFE also at 8), FFE and DFE at 160 lanes; adaptation at 160 lanes before the PRBS fix |
@@ -334,7 +344,7 @@ make target that measured it and the lane count.
 | Lint at 160, 32 and 8 lanes, and the size check       | `make lint`                 | clean (Verilator `-Wall`, slang as Verilog-2005), 5 illegal sizes refused |
 | Top-level tests, 32 and 8 lanes, seeds 1 and 2        | `make test`                 | 32 passed, 0 failed per size and seed, every cycle against the model, with the bound checkers |
 | Top-level tests, 160 lanes, seeds 1 and 2             | `make test-full`            | 32 passed, 0 failed per seed                                        |
-| Top-level tests in the second simulator, 8 and 32 lanes | `make test`               | 31 and 31 passed, 0 failed, before the 32nd test was added          |
+| Top-level tests in the second simulator, 8 and 32 lanes | `make test`               | 32 and 32 passed, 0 failed                                          |
 | Model self-check, statistics unit bench              | `make test`                 | 133 and 24 passed, 0 failed                                         |
 | Proofs at 8 lanes and 4 sub-ADCs                      | `make formal`               | 4 of 4 tasks pass: window sums (bounded, 12 cycles), code steps (bounded, 4 cycles from a free state), accumulator sums (bounded, 9 cycles, 4 lanes, reset steps), settle count (unbounded) |
 | Elaboration: latches, loops, undriven nets            | `make elab`                 | none, 160 and 32 lanes                                              |
