@@ -186,9 +186,9 @@ Top-level tests, seeds 1 and 2         ``make test``         326 passed, 0 faile
                                                              seed at 40, 32 and 8 lanes)
 Top-level tests at 320 lanes           ``make test-full``    10 passed, 0 failed (5 per seed)
 Second simulator, 8 and 32 lanes       ``make test``         55 and 54 passed, 0 failed
-Proofs, 8 lanes                        ``make formal``       ``tree``, ``tag``, ``fold`` and
-                                                             ``fold_path`` pass, ``fold_serial``
-                                                             times out (known)
+Proofs, 8 lanes                        ``make formal``       ``tree``, ``tag``, ``fold``,
+                                                             ``fold_path`` and ``fold_serial``
+                                                             pass
 Mutants M41 to M70                     ``make mutants``      28 killed, M45 and M58 waived as
                                                              equivalent
 Line and branch coverage               ``make sd_coverage``  100 % and 100 %, 29 of 29 cover
