@@ -50,9 +50,9 @@ unit, and travel with the active set to the DFE, with the same latency and
 outputs. `make pnr`, `synth`, `channels`, `elab`, the equalizer's parts of
 `lint`, `test` and `formal`, the 160-lane `lq_eq_ffe` runs of `converge`,
 `swing`, `toggles` and `curve`, and the 20-lane `lq_eq_dfe` runs of those
-targets ran on this RTL. The 160-lane runs of `lq_eq_dfe`, most of
-`make test-full` and `make coverage` did not, and their rows below say which
-RTL they come from. The results are below. No known issue corrupts data or
+targets ran on this RTL, and so did `.ci/run` with every mutant row and
+`make coverage`. The 160-lane runs of `lq_eq_dfe` and most of `make
+test-full` did not, and their rows below say which RTL they come from. The results are below. No known issue corrupts data or
 hangs the block.
 
 ### Features
@@ -278,8 +278,8 @@ older RTL. Each row names the make target that measured it and the lane count.
 | Latency `lq_eq_dfe` with P-symbol tail (limit 16)    | `make test`                   | 9 cycles (8 per word on gapped streams)                              |
 | Proofs at 8 and 20 lanes                             | `make formal`                 | 19 of 19 equalizer tasks pass (DFE prefix, commits, tags and h1 offsets, adaptation tokens and commits, sequencer bound and restart, APB) |
 | Elaboration: latches, loops, undriven nets           | `make elab`                   | none, both variants at 160 and 20 lanes                              |
-| One-line RTL faults caught by their tests            | `make mutants`                | 33 of 36 killed, 2 waived as equivalent, M72 proved equivalent at LANES 2 and 8 (`make mut_equiv`); the 12 rows of `lq_dfe.v` and `lq_coef.v` ran on version 1.1, the others before the offset change |
-| Line and branch coverage of the RTL, 20 lanes        | `make coverage`               | `lq_eq_ffe` 99.9 % and 98.9 %, `lq_eq_dfe` 99.9 % and 99.0 % (limit 90 %), 41 of 41 cover points, RTL before the offset change |
+| One-line RTL faults caught by their tests            | `make mutants`                | 33 of 36 killed, 2 waived as equivalent, M72 proved equivalent at LANES 2 and 8 (`make mut_equiv`), every row in `.ci/run` on version 1.1 |
+| Line and branch coverage of the RTL, 20 lanes        | `make coverage`               | `lq_eq_ffe` 99.9 % and 98.9 %, `lq_eq_dfe` 99.9 % and 99.0 % (limit 90 %), 41 of 41 cover points, in `.ci/run` on version 1.1 |
 | Convergence from reset values within 2^21 symbols    | `make converge`               | 8 of 8 runs meet the target at 160 lanes; `lq_eq_dfe` before the offset change |
 | Convergence from reset values, 20 lanes              | `make converge20`             | 8 of 8; `lq_eq_ffe` before the offset change                         |
 | 2 km with offsets and at 0, -6 and -10 dB swing      | `make swing`                  | 8 of 8 at 160 lanes, `lq_eq_dfe` at -10 dB 17.94 dB (limit 17.79); `lq_eq_dfe` before the offset change |
