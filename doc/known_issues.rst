@@ -26,17 +26,12 @@ Check                           State on version 1.1
                                 unit testbench come from the RTL before the PRBS
                                 checker fix, and Lorca-SD's 320-lane part was not
                                 run.
-``make test``, ``make formal``  Every equalizer part ran. Lorca-SD's parts were
-                                not run again.
-``make mutants``                The 12 rows of ``lq_dfe.v`` and ``lq_coef.v`` ran.
-                                The other 24 rows ran on the RTL before the offset
-                                change.
-``make coverage``               Not run again. Its figures come from the RTL before
-                                the offset change.
 ==============================  =====================================================
 
 ``make pnr``, ``make synth``, ``make channels``, ``make elab`` and the
-equalizer's lint ran on version 1.1. ``make pnr``, ``make synth``, ``make
+equalizer's lint ran on version 1.1, and so did ``.ci/run`` with ``make
+test``, ``make formal``, every row of ``make mutants`` and ``make
+coverage``. ``make pnr``, ``make synth``, ``make
 converge``, ``make swing``, ``make curve``, ``make toggles`` and ``make
 test-full`` run outside the per-landing checks.
 
