@@ -283,6 +283,13 @@ struct Driver {
   void run_until(uint64_t cycle) {
     while (model.cycle() < cycle) step();
   }
+  // One cycle of rst_n and three cycles out of reset
+  void reset() {
+    pins.rst_n = false;
+    step();
+    pins.rst_n = true;
+    run(3);
+  }
   // Setup now, access in the next cycle; returns the access cycle
   uint64_t access(bool write, uint32_t address, uint32_t data, uint32_t* read = nullptr,
                   bool* error = nullptr) {
@@ -343,10 +350,7 @@ void test_reset_timing() {
 
 void test_window_timing() {
   Driver driver;
-  driver.pins.rst_n = false;
-  driver.step();
-  driver.pins.rst_n = true;
-  driver.run(3);
+  driver.reset();
   const int latency = 32;
 
   // Stop, settle 2, window 16 words, one window per acquisition phase
@@ -418,10 +422,7 @@ void test_window_timing() {
 
 void test_tracking_decimation() {
   Driver driver;
-  driver.pins.rst_n = false;
-  driver.step();
-  driver.pins.rst_n = true;
-  driver.run(3);
+  driver.reset();
   driver.write(kRegCtrl, 0);
   driver.write(kRegSettle, 0);
   driver.write(kRegWindow, 4);
@@ -456,10 +457,7 @@ void test_tracking_decimation() {
 
 void test_cancel_and_soft_reset() {
   Driver driver;
-  driver.pins.rst_n = false;
-  driver.step();
-  driver.pins.rst_n = true;
-  driver.run(3);
+  driver.reset();
   driver.write(kRegCtrl, 0);
   driver.write(kRegSettle, 0);
   driver.write(kRegWindow, 4);
@@ -512,10 +510,7 @@ void test_cancel_and_soft_reset() {
 
 void test_w1c_against_set() {
   Driver driver;
-  driver.pins.rst_n = false;
-  driver.step();
-  driver.pins.rst_n = true;
-  driver.run(3);
+  driver.reset();
   driver.write(kRegCtrl, 0);
   driver.write(kRegSettle, 0);
   driver.write(kRegWindow, 4);
@@ -535,10 +530,7 @@ void test_w1c_against_set() {
 // Soft reset asserting in t + T_U: accumulators updated, codes and counts not
 void test_soft_reset_in_update() {
   Driver driver;
-  driver.pins.rst_n = false;
-  driver.step();
-  driver.pins.rst_n = true;
-  driver.run(3);
+  driver.reset();
   driver.write(kRegCtrl, 0);
   driver.write(kRegSettle, 0);
   driver.write(kRegWindow, 4);
