@@ -136,22 +136,15 @@ module lq_core #(
   wire                     reg_ctrl_dp_reset;
   wire                     reg_ctrl_dp_reset_next;
 
+  // One synchronizer releases the register file and the datapath
+  // on the same edge. CTRL.DP_RESET enters as data.
   lq_reset_sync u_reset_sync (
-      .clk      (clk),
-      .arst_n   (rst_n),
-      .srst     (1'b0),
-      .srst_next(1'b0),
-      .rst_n    (core_rst_n)
-  );
-
-  // The pin reset clears both synchronizers, so they release on the same edge
-  // after a hard reset. CTRL.DP_RESET enters the second one as data.
-  lq_reset_sync u_dp_reset_sync (
-      .clk      (clk),
-      .arst_n   (rst_n),
-      .srst     (reg_ctrl_dp_reset),
-      .srst_next(reg_ctrl_dp_reset_next),
-      .rst_n    (core_dp_rst_n)
+      .clk       (clk),
+      .arst_n    (rst_n),
+      .srst      (reg_ctrl_dp_reset),
+      .srst_next (reg_ctrl_dp_reset_next),
+      .rst_n     (core_rst_n),
+      .soft_rst_n(core_dp_rst_n)
   );
 
   assign core_dp_rst_active = ~core_dp_rst_n;

@@ -85,22 +85,15 @@ module lq_tic #(
   wire reg_ctrl_soft_reset;
   wire reg_ctrl_soft_reset_next;
 
+  // One synchronizer releases the register file and the engine
+  // on the same edge. CTRL.SOFT_RESET enters as data.
   lq_reset_sync u_reset_sync (
-      .clk      (clk),
-      .arst_n   (rst_n),
-      .srst     (1'b0),
-      .srst_next(1'b0),
-      .rst_n    (tic_rst_n)
-  );
-
-  // The pin reset clears both synchronizers, so they release on the same edge
-  // after a hard reset. CTRL.SOFT_RESET enters the second one as data.
-  lq_reset_sync u_soft_reset_sync (
-      .clk      (clk),
-      .arst_n   (rst_n),
-      .srst     (reg_ctrl_soft_reset),
-      .srst_next(reg_ctrl_soft_reset_next),
-      .rst_n    (tic_eng_rst_n)
+      .clk       (clk),
+      .arst_n    (rst_n),
+      .srst      (reg_ctrl_soft_reset),
+      .srst_next (reg_ctrl_soft_reset_next),
+      .rst_n     (tic_rst_n),
+      .soft_rst_n(tic_eng_rst_n)
   );
 
   // The engine ignores the stream and hold while it is in reset

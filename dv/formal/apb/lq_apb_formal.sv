@@ -60,19 +60,12 @@ module lq_apb_formal #(
   wire reg_ctrl_dp_reset_next;
 
   lq_reset_sync u_reset_sync (
-      .clk      (clk),
-      .arst_n   (rst_n),
-      .srst     (1'b0),
-      .srst_next(1'b0),
-      .rst_n    (core_rst_n)
-  );
-
-  lq_reset_sync u_dp_reset_sync (
-      .clk      (clk),
-      .arst_n   (rst_n),
-      .srst     (reg_ctrl_dp_reset),
-      .srst_next(reg_ctrl_dp_reset_next),
-      .rst_n    (core_dp_rst_n)
+      .clk       (clk),
+      .arst_n    (rst_n),
+      .srst      (reg_ctrl_dp_reset),
+      .srst_next (reg_ctrl_dp_reset_next),
+      .rst_n     (core_rst_n),
+      .soft_rst_n(core_dp_rst_n)
   );
 
   wire [LQ_DATA_W-1:0] prdata;
