@@ -10,7 +10,7 @@
 # Hold compares one edge with itself, so jitter drops out and 20 ps is kept
 # for skew that the propagated tree does not show. A hold uncertainty of 60 ps
 # cost some 14,000 hold buffers at 20 lanes.
-set clk_period 3012
+set clk_period 3011.76
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 60 [get_clocks clk]
 set_clock_uncertainty -hold  20 [get_clocks clk]

@@ -9,7 +9,7 @@
 # period jitter of the clock source and the skew to the blocks on either side.
 # Hold compares one edge with itself, so jitter drops out and 20 ps is kept
 # for skew that the propagated tree does not show.
-set clk_period 3012
+set clk_period 3011.76
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 60 [get_clocks clk]
 set_clock_uncertainty -hold  20 [get_clocks clk]
