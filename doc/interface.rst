@@ -178,11 +178,11 @@ cycle c + 1. Writing 0 in cycle c releases it at the end of cycle c + 2, so
 the datapath is out of reset from cycle c + 3. ``STATUS.DP_RESET`` reads 1
 while the datapath reset is active.
 
-While either reset is active, ``dec_valid`` is 0 and ``adc_valid`` is
-ignored. A word in flight when the datapath reset asserts is discarded, so a
-word accepted in cycle t gives no output if the reset is active in any cycle
-from t + 1 to its output cycle. After the release the datapath starts as
-follows:
+While either reset is active, ``dec_valid`` is 0, ``los`` and
+``STATUS.LOS`` are 1 and ``adc_valid`` is ignored. A word in flight when the
+datapath reset asserts is discarded, so a word accepted in cycle t gives no
+output if the reset is active in any cycle from t + 1 to its output cycle.
+After the release the datapath starts as follows:
 
 - history, DFE carry, stream index and interleave phase are 0,
 - trims are 0, ``SAT_COUNT`` is 0, ``los`` is 1 (without an interrupt),
@@ -434,7 +434,7 @@ the flags are cleared after it, so the clear acts from the next commit on.
 
 ``SAT_COUNT`` adds the number of raw samples equal to -64 or +63 in every
 valid word and stops at ``0xFFFFFFFF``. A word on the port in cycle t is
-included in every read whose access cycle is t + 5 or later. The ``SAT``
+included in every read whose access cycle is t + 4 or later. The ``SAT``
 interrupt is set for every valid word with at least one such sample and, for
 a word on the port in cycle t, reads 1 from cycle t + 5. ``CMD.SAT_CLEAR``
 sets the count to 0 and leaves the interrupt alone.
@@ -478,9 +478,10 @@ cycle (the access cycle of ``CMD.CAL_START``, or the sequencer's start
 cycle), ``CAL_BUSY`` reads 1 from cycle c + 1, and the words of the run are
 the first ``CAL_WORDS`` valid words on the port from cycle c - 3 on. If the
 last of them is on the port in cycle t, ``CAL_BUSY`` reads 0 from cycle
-t + 5. The engine
-estimates the mean of each sub-ADC, because the median of PAM4 traffic can
-lie anywhere between the two inner levels. For sub-ADC k it clears a signed
+t + 5. ``CAL_WORDS`` and ``CAL_SHIFT`` are taken as held in the start cycle,
+so a write during a run applies to the next run. The engine estimates the
+mean of each sub-ADC, because the median of PAM4 traffic can lie anywhere
+between the two inner levels. For sub-ADC k it clears a signed
 accumulator a_k and a sample count n_k at the start, and adds every trimmed
 sample x of that sub-ADC to a_k and one to n_k. At the end of each valid word
 after which n_k is 2^CAL_SHIFT or more, trim k changes by d_k, saturating at
@@ -488,16 +489,18 @@ after which n_k is 2^CAL_SHIFT or more, trim k changes by d_k, saturating at
 4 x abs(a_k) < 3 x 2^CAL_SHIFT, and floor((a_k + 2^(CAL_SHIFT - 1)) /
 2^CAL_SHIFT) otherwise. When the word after which the block closes is on
 the port in cycle t, the new trim applies to every word on the port from
-cycle t + 4 on. The dead band of 3/4 LSB keeps the trim of a sub-ADC
-without offset at 0 in the presence of estimation noise, and a residual offset
-below 3/4 LSB is left alone. The samples of a word arrive together, so a
+cycle t + 4 on, and ``TRIMj`` reads the new trim from cycle t + 5. The dead
+band of 3/4 LSB keeps the trim of a sub-ADC without offset at 0 in the
+presence of estimation noise, and a residual offset below 3/4 LSB is left
+alone. The samples of a word arrive together, so a
 block can hold up to ceil(LANES / 16) - 1 samples more than 2^CAL_SHIFT,
 which makes a correction slightly larger than the mean without stopping
 convergence. Samples of the words on the port in cycles t + 1 to t + 3 were
 trimmed with the old trim and belong to the next block. At the end
-``CAL_BUSY`` falls, and ``CAL_DONE`` reads 1 from the cycle after. With ``CAL_WORDS`` of 0 the engine ends at once. ``CAL_BUSY``
-reads 1 in cycle c + 1 only, and the run changes no trim and writes no
-``CAL_AMPL``.
+``CAL_BUSY`` falls, and ``CAL_DONE`` reads 1 from the second cycle in which
+``CAL_BUSY`` reads 0. With ``CAL_WORDS`` of 0 the engine ends at once.
+``CAL_BUSY`` reads 1 in cycle c + 1 only, and the run changes no trim and
+writes no ``CAL_AMPL``.
 
 The rms error of one block mean is the rms of the samples divided by
 2^(CAL_SHIFT / 2), about 0.3 LSB for PAM4 traffic at full swing with the
@@ -659,8 +662,8 @@ brings it to ``GATE_PERIOD`` or above, the counter returns to 0, the commit is e
 and then the shadow gate flags are cleared as by ``GATE_CLEAR`` written with
 the commit. ``RELEASE`` reads 1 from the cycle after that commit. While it is
 1 the released taps adapt, and commits apply them ungated. It falls in the
-cycle after the applied token that makes the number of tokens applied in
-cycles with ``RELEASE`` at 1 equal to ``GATE_LENGTH`` or above (a length of 0
+cycle after the applied token that makes the number of tokens applied
+since ``RELEASE`` rose equal to ``GATE_LENGTH`` or above (a length of 0
 acts as 1), so the next commit evaluates every tap again. A ``GATE_PERIOD``
 of 0 disables releases, and the counter goes on counting.
 The release counter and ``RELEASE`` are cleared at the cold start.
@@ -755,13 +758,15 @@ token that is not discarded updates them at the end of cycle t + D + 2 with
 the gains of its mode and ``PHASE_STEP`` (S) as held in that cycle:
 
 1. I' = sat32(I + ted).
-2. d = (ted >>> KP) + (I' >>> KI), limited to -S x 2^12 to +S x 2^12.
+2. d is the raw d = (ted >>> KP) + (I' >>> KI), limited to -S x 2^12 to
+   +S x 2^12.
 3. If PA + d < 0, PA becomes 0 and ``RAIL_LOW`` is set. If PA + d > 2^19 - 1,
    PA becomes 2^19 - 1 and ``RAIL_HIGH`` is set. Otherwise PA becomes
    PA + d.
 4. I becomes I', except that it keeps its value when ted points beyond a
-   limit met in this update: ted < 0 with d limited to -S x 2^12 or PA held
-   at 0, and ted > 0 with d limited to +S x 2^12 or PA held at 2^19 - 1.
+   limit met in this update: ted < 0 with the raw d below -S x 2^12 or PA
+   held at 0, and ted > 0 with the raw d above +S x 2^12 or PA held at
+   2^19 - 1.
 
 Shifts are arithmetic and round toward minus infinity. The integral is kept
 unshifted, so its rounding does not accumulate. The reset gains (KP 2 and KI
@@ -809,7 +814,8 @@ to ``ERRPOWs``, ``ERRCNTs`` and ``HISTb``, the running values are cleared and
 where t is the port cycle of the window's last word, so software reads a
 consistent set. ``MON_WINDOW`` is compared as held in cycle t + D. While
 ``MON_CTRL.EN`` is 0 the running values and the window count are cleared and
-the copies keep their values. ``ERRPOWs_HI`` holds bits
+the copies keep their values. A cycle with ``EN`` at 0 clears every word taken
+before it, including those still in the pipeline. ``ERRPOWs_HI`` holds bits
 [47:32] of the 48-bit error power. A window whose last word was taken with
 ``EN`` at 1 is copied even if ``EN`` falls before the copy. The copies change
 at every window end, so software that reads them across a window end reads
@@ -837,9 +843,10 @@ a word on the output port while ``EN`` is 0 is neither counted nor counted
 toward lock. ``LOCK`` reads 0 in every cycle in which ``EN`` is 0, and in each
 such cycle the lock and the run of error-free words start again. A word that
 left the port while ``EN`` was 0 is skipped when it reaches the checker, so it
-does not start the run again either. The bit history advances with every
-output word whatever ``EN`` is, and the ``PRBS_ERR_HI`` copy is cleared by the
-datapath reset.
+does not start the run again either. A word that left the port with ``EN`` at
+1 is skipped as well if ``EN`` is 0 in cycle u + 3. The bit history advances
+with every output word whatever ``EN`` is, and the ``PRBS_ERR_HI`` copy is
+cleared by the datapath reset.
 
 A read of ``PRBS_ERR_LO`` returns bits [31:0] of the count and copies bits
 [63:32] to ``PRBS_ERR_HI``, which returns that copy. ``CMD.PRBS_CLEAR`` in
@@ -882,7 +889,9 @@ step ends in the first cycle after that start in which ``CAL_BUSY`` is 0 and
 the count is complete, and the next step is entered in the cycle after. A
 completed step sets its ``DONE`` bit from the cycle in which the next step is
 entered. Entering TRACK sets the ``SEQ_DONE`` interrupt, which reads 1 from
-the cycle after.
+the cycle after. The lengths are compared with the count in every cycle, so a
+length written at or below the count of the running step ends it in the
+cycle after the access, OFFSET once its calibration has also ended.
 
 10.2 Loss of signal
 -------------------

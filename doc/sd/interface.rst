@@ -369,7 +369,7 @@ a(n - 1) = p and a(n) = c, where sgn is +1, 0 or -1. Accumulator i becomes
 acc_i + g_i x 2^STEP, saturated to -2^19 to 2^19 - 1, at the end of cycle t +
 L + 2, with STEP as ``STEP_ACQ`` or ``STEP_TRK`` held in cycle t according to
 the word's mode. The new shadow set reads from cycle t + L + 3, and
-``UPDATE_COUNT`` advances by one in that cycle.
+``UPDATE_COUNT`` reads one more from that cycle.
 
 An interval count counts the added updates. When an update is added and the
 count plus one reaches ``COMMIT_INTVL`` as held in cycle t + L + 2, or
@@ -381,8 +381,9 @@ count keeps its value and adaptation never requests a commit.
 An adaptation commit is dropped in a cycle in which ``hold`` is 1: a request
 made in such a cycle is never pending, and a pending adaptation commit is
 cancelled, so no word uses it. A request made while a commit is already
-pending is merged with it, because the applied set is the shadow set at
-application.
+pending is merged with it (the applied set is the shadow set at
+application), unless that commit is applied in the cycle of the request,
+when the request becomes a new pending commit.
 
 6.6 Busy and software writes
 ----------------------------
@@ -539,7 +540,8 @@ register or resource. A model can be written from it together with sections
    * - ``hold`` at 1 while an adaptation commit is pending
      - The pending commit is cancelled.
    * - Adaptation commit request while a commit is pending
-     - Merged into the pending commit (section 6.5).
+     - Merged into the pending commit, unless that commit is applied in the
+       cycle of the request (section 6.5).
    * - Pending commit and a valid word in the same cycle
      - The word uses the new set, and so does every later word.
    * - Update words on consecutive cycles with ``COMMIT_INTVL`` at 1
