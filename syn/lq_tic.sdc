@@ -5,11 +5,12 @@
 # ----------------------------------------------------------------------------
 # Clock
 # ----------------------------------------------------------------------------
-# 53.125 GBd divided by 160 samples, in ps. The setup uncertainty holds the
+# 53.125 GBd over 160 samples is 3011.76 ps, taken down to whole ps so that
+# no tool rounds it up. The setup uncertainty holds the
 # period jitter of the clock source and the skew to the blocks on either side.
 # Hold compares one edge with itself, so jitter drops out and 20 ps is kept
 # for skew that the propagated tree does not show.
-set clk_period 3011.76
+set clk_period 3011
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 60 [get_clocks clk]
 set_clock_uncertainty -hold  20 [get_clocks clk]
