@@ -119,7 +119,7 @@ lint-tic-sizes:
 # ----------------------------------------------------------------------------
 # Tests, proof and channel runs
 # ----------------------------------------------------------------------------
-test: ffe_unit dfe_unit adapt_unit channel_check tb_test test-alt sd_test tic_test
+test: ffe_unit dfe_unit adapt_unit reset_unit channel_check tb_test test-alt sd_test tic_test
 
 # ffe20 and dfe20 run their seed COV_SEED on the coverage builds, one test per
 # process, and make coverage takes those runs
@@ -196,6 +196,7 @@ clean:
 include dv/unit/ffe/ffe.mk
 include dv/unit/dfe/dfe.mk
 include dv/unit/adapt/adapt.mk
+include dv/unit/reset/reset.mk
 include dv/tb/tb.mk
 include dv/coverage/coverage.mk
 include dv/formal/dfe/formal.mk
