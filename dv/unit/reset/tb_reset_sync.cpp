@@ -1,13 +1,6 @@
 // ============================================================================
 // tb_reset_sync.cpp : lq_reset_sync unit testbench
 // ============================================================================
-// The interfaces promise that rst_n is released at the second rising edge of
-// clk after arst_n rises, that the register file (rst_n) and the datapath
-// (soft_rst_n) leave reset on the same edge, and that a software reset bit
-// written 1 in cycle c (srst_next 1 in c, srst 1 from c + 1) holds the
-// datapath in reset from c + 1, released two edges after srst falls. The flops
-// are found through VPI, and each subset of them may take the release of the
-// asynchronous clear one edge late: both resets must still rise together.
 #include <cstdio>
 #include <cstdlib>
 #include <random>
