@@ -57,15 +57,18 @@ LqBench::LqBench(uint32_t seed)
 // Stimulus
 // ----------------------------------------------------------------------------
 void LqBench::fill(std::vector<int>& samples) {
-  if (link.phy) {
+  if (link_open()) {
     link.codes.push_back(harness.top().phase_code);
     link.applied = link.codes.front();
     link.codes.pop_front();
     link.starts.push_back({harness.cycle(), link.symbol});
     while (link.starts.size() > 64) link.starts.pop_front();
-    for (int n = 0; n < lanes; ++n)
-      samples[n] = channel_model::quantize_adc(
-          link.phy->analogue(link.symbol + n, link.applied + link.phase_offset));
+    const int code = link.applied + link.phase_offset;
+    for (int n = 0; n < lanes; ++n) {
+      const int64_t symbol = link.symbol + n;
+      samples[n] = channel_model::quantize_adc(link.phy ? link.phy->analogue(symbol, code)
+                                                        : link.line->analogue(symbol, code));
+    }
     link.symbol += lanes;
   } else if (custom) {
     custom(samples);
@@ -126,6 +129,7 @@ const channel_model::NoiseLevel& LqBench::use_channel(const std::string& name, i
       channel_model::find_noise_level(lq_noise_levels(), name, dfe ? "lq_eq_dfe" : "lq_eq_ffe");
   if (!params || !level) throw std::runtime_error("no channel or noise level named " + name);
   link.level = *level;
+  link.line.reset();
   link.phy = std::make_unique<channel_model::Phy>(
       *params, level->noise_lsb * noise_scale, seed ? seed : rng());
   link.symbol = 0;
@@ -133,6 +137,15 @@ const channel_model::NoiseLevel& LqBench::use_channel(const std::string& name, i
   link.starts.clear();
   set_phy_delay(delay_words);
   return link.level;
+}
+
+void LqBench::use_line(std::unique_ptr<LqLine> line, int delay_words) {
+  link.phy.reset();
+  link.line = std::move(line);
+  link.symbol = 0;
+  link.codes.clear();
+  link.starts.clear();
+  set_phy_delay(delay_words);
 }
 
 void LqBench::set_phy_delay(int words) {
@@ -146,14 +159,15 @@ void LqBench::set_phy_delay(int words) {
 // An output word leaves a fixed latency after its input word, and lane n >= P
 // decides sample n - P of that word
 void LqBench::count_link_errors(const std::vector<uint8_t>& levels) {
-  if (!link.phy || !link.measure) return;
+  if (!link_open() || !link.measure) return;
   const uint64_t input_cycle = harness.cycle() - static_cast<uint64_t>(model.latency());
   while (!link.starts.empty() && link.starts.front().first < input_cycle) link.starts.pop_front();
   if (link.starts.empty() || link.starts.front().first != input_cycle) return;
   const int64_t start = link.starts.front().second;
   const int main_pos = model.datapath().main_pos();
   for (int n = main_pos; n < lanes; ++n) {
-    link.errors += levels[n] != link.phy->level(start + n - main_pos);
+    const int64_t symbol = start + n - main_pos;
+    link.errors += levels[n] != (link.phy ? link.phy->level(symbol) : link.line->level(symbol));
     ++link.symbols;
   }
 }

@@ -41,11 +41,20 @@ enum class LqSignal {
 // ----------------------------------------------------------------------------
 // Channel and PHY in closed loop
 // ----------------------------------------------------------------------------
+// A line other than the channel model, used by the link when no PHY is set
+class LqLine {
+ public:
+  virtual ~LqLine() = default;
+  virtual double analogue(int64_t symbol, int phase_code) = 0;
+  virtual uint8_t level(int64_t symbol) = 0;
+};
+
 // The phase code on the port in the cycle of word w sets the sampling phase
 // of word w + delay. phase_offset is added to the applied code, so the best
 // code can be moved off the middle or beyond either end of the range.
 struct LqLink {
   std::unique_ptr<channel_model::Phy> phy;
+  std::unique_ptr<LqLine> line;     // in place of the PHY
   channel_model::NoiseLevel level;  // noise, main position and best phase
   int delay = channel_model::kPhyDelayWords;
   int phase_offset = 0;
@@ -116,8 +125,12 @@ class LqBench {
   // levels file times noise_scale. Returns that file entry.
   const channel_model::NoiseLevel& use_channel(const std::string& name, int delay_words,
                                                double noise_scale = 1.0, uint64_t seed = 0);
+  void use_line(std::unique_ptr<LqLine> line, int delay_words);
   void set_phy_delay(int words);
-  void stop_channel() { link.phy.reset(); }
+  void stop_channel() {
+    link.phy.reset();
+    link.line.reset();
+  }
 
   // Checks
   void expect(bool condition, const char* format, ...) __attribute__((format(printf, 3, 4)));
@@ -136,6 +149,7 @@ class LqBench {
   bool source(std::vector<int>& samples);
   void fill(std::vector<int>& samples);
   void count_link_errors(const std::vector<uint8_t>& levels);
+  bool link_open() const { return link.phy || link.line; }
 
   int failures_ = 0;
   std::vector<std::string> messages_;

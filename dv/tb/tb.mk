@@ -34,7 +34,7 @@ TB_CXXFLAGS := $(TB_OPT) -std=c++17 -Wall -Wno-unused-parameter -faligned-new \
                -isystem $(TB_ROOT)/include/vltstd
 TB_TESTS    := lq_main lq_bench lq_checker lq_tests_datapath lq_tests_control lq_tests_regs \
                lq_tests_adapt lq_tests_timing lq_tests_monitor lq_tests_seq lq_tests_bringup \
-               lq_tests_cover lq_tests_review lq_tests_reset
+               lq_tests_cover lq_tests_review lq_tests_reset lq_tests_pulse lq_pulse
 TB_MODEL    := $(basename $(notdir $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))))
 TB_CHANNEL  := lq_channel
 TB_COMMON   := $(addprefix $(TB_DIR)/common/,$(addsuffix .o,$(TB_MODEL) $(TB_CHANNEL)))
