@@ -90,6 +90,7 @@ module lq_core #(
   wire                     ctl_en_level;
   wire                     ctl_halt_a;
   wire                     ctl_halt_t;
+  wire                     ctl_bias_en;
   wire                     seq_cal_start;
   wire [LQ_SEQ_STEP_W-1:0] seq_step;
   wire [LQ_SEQ_DONE_W-1:0] seq_done;
@@ -661,6 +662,7 @@ module lq_core #(
       .clk               (clk),
       .rst_n             (core_dp_rst_n),
       .ctl_halt_t        (ctl_halt_t),
+      .ctl_bias_en       (ctl_bias_en),
       .cfg_gain          (cfg_gain),
       .cfg_phase_step    (cfg_phase_step),
       .cfg_timing_bias   (cfg_timing_bias),
@@ -714,6 +716,7 @@ module lq_core #(
       .ctl_en_level    (ctl_en_level),
       .ctl_halt_a      (ctl_halt_a),
       .ctl_halt_t      (ctl_halt_t),
+      .ctl_bias_en     (ctl_bias_en),
       .seq_step        (seq_step),
       .seq_done        (seq_done),
       .seq_frozen      (seq_frozen),

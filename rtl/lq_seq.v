@@ -32,6 +32,7 @@ module lq_seq (
     ctl_en_level,
     ctl_halt_a,
     ctl_halt_t,
+    ctl_bias_en,
     seq_step,
     seq_done,
     seq_frozen,
@@ -87,6 +88,7 @@ module lq_seq (
   output wire ctl_en_level;
   output wire ctl_halt_a;
   output wire ctl_halt_t;
+  output wire ctl_bias_en;
 
   output wire [LQ_SEQ_STEP_W-1:0] seq_step;
   output reg [LQ_SEQ_DONE_W-1:0] seq_done;
@@ -238,5 +240,14 @@ module lq_seq (
   assign ctl_en_level = cfg_adapt_level & (~cfg_seq_en | seq_run);
   assign ctl_halt_a   = ~ctl_run_a | cfg_adapt_freeze | ing_los;
   assign ctl_halt_t   = ~ctl_run_t | cfg_timing_hold | ing_los;
+
+  // Timing bias from the middle of the FFE step. A bias applied while the
+  // eye is still closed carries the decision-directed loop past its pull-in
+  // range, so it waits until the FFE has opened the eye at the unbiased lock.
+  wire seq_ffe_late = (seq_state == LQ_SEQ_FFE) &
+                      (seq_count >= {1'b0, cfg_len_ffe[LQ_SEQ_LEN_W-1:1]});
+  wire seq_bias = seq_ffe_late | (seq_state == LQ_SEQ_DFE) | seq_track;
+
+  assign ctl_bias_en = ~cfg_seq_en | seq_bias;
 
 endmodule

@@ -6,6 +6,7 @@ module lq_timing (
     clk,
     rst_n,
     ctl_halt_t,
+    ctl_bias_en,
     cfg_gain,
     cfg_phase_step,
     cfg_timing_bias,
@@ -61,6 +62,7 @@ module lq_timing (
   input wire rst_n;
 
   input wire ctl_halt_t;
+  input wire ctl_bias_en;
   input wire [GAINS_W-1:0] cfg_gain;
   input wire [LQ_PHASE_STEP_W-1:0] cfg_phase_step;
   input wire [LQ_TIMING_BIAS_W-1:0] cfg_timing_bias;
@@ -94,12 +96,14 @@ module lq_timing (
     end
   endfunction
 
-  // Bias scaled by the amplitude, with 128 while no amplitude is measured.
-  // Both operands are registers, so the product forms beside the detector
-  // terms. It fits 21 bits because the amplitude is at most 511.
+  // Bias scaled by the amplitude, with 128 while no amplitude is measured,
+  // and 0 while the sequencer holds it off. Both operands are registers, so
+  // the product forms beside the detector terms. It fits 21 bits because the
+  // amplitude is at most 511.
   wire        [  SCALE_W-1:0] tim_scale = ing_cal_ampl_valid ? {1'b0, ing_cal_ampl} : SCALE_ONE;
   wire signed [PRODUCT_W-1:0] tim_product = $signed(cfg_timing_bias) * $signed(tim_scale);
-  wire signed [   BIAS_W-1:0] tim_bias = tim_product[PRODUCT_W-1:SCALE_LOG];
+  wire signed [   BIAS_W-1:0] tim_bias_full = tim_product[PRODUCT_W-1:SCALE_LOG];
+  wire signed [   BIAS_W-1:0] tim_bias = ctl_bias_en ? tim_bias_full : {BIAS_W{1'b0}};
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire                        tim_product_unused = &{1'b0, tim_product[SCALE_LOG-1:0]};
