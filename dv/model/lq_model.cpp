@@ -248,7 +248,8 @@ void LqModel::eval(const In& in, Out& out) {
   for (int i = 0; i < kTaps; ++i)
     if (shadow_.gated[i]) held_gated |= 1u << i;
   held_cal_busy_ = cal_busy_;
-  ctl_ = LqSequencer::controls(held.seq_ctrl & kSeqEnable, seq_.step(), held.adapt_ctrl,
+  ctl_ = LqSequencer::controls(held.seq_ctrl & kSeqEnable, seq_.step(), seq_.word_count(),
+                               held.seq_len[kSeqFfe - kSeqOffset], held.adapt_ctrl,
                                held.timing_ctrl, los_pin_, dfe_);
   loop_writes_ = LoopWrites();
   if (loop_unknown_) irq_unknown_ |= (1u << kIrqPhaseRail) | (1u << kIrqSeqDone);
@@ -374,7 +375,7 @@ void LqModel::run_loops(const Registers& held, uint32_t held_gated) {
   tin.halt_t = ctl_.halt_t;
   tin.gain = held.timing_gain;
   tin.phase_step = held.phase_step;
-  tin.bias = LqTiming::scaled_bias(held.timing_bias, cal_ampl_);
+  tin.bias = ctl_.bias_en ? LqTiming::scaled_bias(held.timing_bias, cal_ampl_) : 0;
   tin.phase_write = loop_writes_.phase_write;
   tin.phase_data = loop_writes_.phase_data;
   tin.rail_clear = loop_writes_.rail_clear;

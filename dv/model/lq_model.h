@@ -322,6 +322,7 @@ struct LqControls {
   bool en_level = false;
   bool halt_a = true;
   bool halt_t = true;
+  bool bias_en = false;
 };
 
 // Adaptation settings as lq_adapt receives them
@@ -618,9 +619,10 @@ class LqSequencer {
   // Returns true in the cycle whose edge enters TRACK
   bool clock(const In& in);
 
-  // Controls of section 7.1 from the step held in a cycle
-  static LqControls controls(bool seq_enable, int step, uint32_t adapt_ctrl,
-                             uint32_t timing_ctrl, bool los, bool dfe);
+  // Controls of section 7.1 and the bias enable of section 8.1 from the step,
+  // its word count and SEQ_LEN_FFE held in a cycle
+  static LqControls controls(bool seq_enable, int step, uint32_t count, uint32_t ffe_length,
+                             uint32_t adapt_ctrl, uint32_t timing_ctrl, bool los, bool dfe);
 
   int step() const { return step_; }
   unsigned done() const { return done_; }

@@ -8,8 +8,9 @@ using namespace lq;
 // ============================================================================
 // Controls
 // ============================================================================
-LqControls LqSequencer::controls(bool seq_enable, int step, uint32_t adapt_ctrl,
-                                 uint32_t timing_ctrl, bool los, bool dfe) {
+LqControls LqSequencer::controls(bool seq_enable, int step, uint32_t count,
+                                 uint32_t ffe_length, uint32_t adapt_ctrl, uint32_t timing_ctrl,
+                                 bool los, bool dfe) {
   LqControls ctl;
   if (seq_enable) {
     const bool running = step >= kSeqTiming;
@@ -19,6 +20,7 @@ LqControls LqSequencer::controls(bool seq_enable, int step, uint32_t adapt_ctrl,
     ctl.en_level = running && (adapt_ctrl & kAdaptLevel);
     ctl.en_ffe = step >= kSeqFfe && (adapt_ctrl & kAdaptFfe);
     ctl.en_h1 = dfe && step >= kSeqFfe && (adapt_ctrl & kAdaptH1);
+    ctl.bias_en = step > kSeqFfe || (step == kSeqFfe && count >= ffe_length / 2);
   } else {
     ctl.run_a = adapt_ctrl & kAdaptRun;
     ctl.run_t = timing_ctrl & kTimingRun;
@@ -26,6 +28,7 @@ LqControls LqSequencer::controls(bool seq_enable, int step, uint32_t adapt_ctrl,
     ctl.en_level = adapt_ctrl & kAdaptLevel;
     ctl.en_ffe = adapt_ctrl & kAdaptFfe;
     ctl.en_h1 = dfe && (adapt_ctrl & kAdaptH1);
+    ctl.bias_en = true;
   }
   ctl.halt_a = !ctl.run_a || (adapt_ctrl & kAdaptFreeze) || los;
   ctl.halt_t = !ctl.run_t || (timing_ctrl & kTimingHold) || los;

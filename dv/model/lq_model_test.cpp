@@ -1021,25 +1021,52 @@ void test_monitor_arithmetic() {
 // ----------------------------------------------------------------------------
 void test_sequencer_controls() {
   const uint32_t all = kAdaptFfe | kAdaptH1 | kAdaptLevel;
-  LqControls c = LqSequencer::controls(true, kSeqTiming, all, 0, false, true);
+  LqControls c = LqSequencer::controls(true, kSeqTiming, 0, 0, all, 0, false, true);
   check(c.run_a && c.run_t && !c.track && c.en_level && !c.en_ffe && !c.en_h1 && !c.halt_a,
         "TIMING step controls");
-  c = LqSequencer::controls(true, kSeqFfe, all, 0, false, true);
+  c = LqSequencer::controls(true, kSeqFfe, 0, 0, all, 0, false, true);
   check(c.en_ffe && c.en_level && c.en_h1, "FFE step adapts h1");
-  c = LqSequencer::controls(true, kSeqFfe, all, 0, false, false);
+  c = LqSequencer::controls(true, kSeqFfe, 0, 0, all, 0, false, false);
   check(c.en_ffe && c.en_level && !c.en_h1, "FFE step without h1 in lq_eq_ffe");
-  c = LqSequencer::controls(true, kSeqTrack, kAdaptLevel, 0, false, true);
+  c = LqSequencer::controls(true, kSeqTrack, 0, 0, kAdaptLevel, 0, false, true);
   check(c.track && !c.en_ffe && c.en_level, "group enable is step AND ADAPT_CTRL");
-  c = LqSequencer::controls(true, kSeqOffset, all | kAdaptRun, kTimingRun, false, true);
+  c = LqSequencer::controls(true, kSeqOffset, 0, 0, all | kAdaptRun, kTimingRun, false, true);
   check(!c.run_a && !c.run_t && c.halt_a && c.halt_t, "OFFSET runs nothing");
-  c = LqSequencer::controls(false, kSeqIdle, kAdaptRun | kAdaptTrack | kAdaptH1, kTimingRun, false,
-                            false);
+  c = LqSequencer::controls(false, kSeqIdle, 0, 0, kAdaptRun | kAdaptTrack | kAdaptH1,
+                            kTimingRun, false, false);
   check(c.run_a && c.track && !c.en_h1 && c.run_t, "software mode, no h1 in lq_eq_ffe");
-  c = LqSequencer::controls(false, kSeqIdle, kAdaptRun | kAdaptFreeze, kTimingRun | kTimingHold,
-                            false, true);
+  c = LqSequencer::controls(false, kSeqIdle, 0, 0, kAdaptRun | kAdaptFreeze,
+                            kTimingRun | kTimingHold, false, true);
   check(c.halt_a && c.halt_t && c.run_a, "FREEZE and HOLD halt");
-  c = LqSequencer::controls(false, kSeqIdle, kAdaptRun, kTimingRun, true, true);
+  c = LqSequencer::controls(false, kSeqIdle, 0, 0, kAdaptRun, kTimingRun, true, true);
   check(c.halt_a && c.halt_t, "los halts");
+
+  // Bias enable against the step, the word count and SEQ_LEN_FFE
+  bool off = true;
+  for (int step : {kSeqIdle, kSeqOffset, kSeqTiming})
+    off &= !LqSequencer::controls(true, step, 100000, 0, all, 0, false, true).bias_en;
+  check(off, "no bias in IDLE, OFFSET and TIMING");
+  check(LqSequencer::controls(true, kSeqDfe, 0, 8192, all, 0, false, true).bias_en &&
+            LqSequencer::controls(true, kSeqTrack, 0, 8192, all, 0, true, true).bias_en,
+        "bias in DFE and TRACK");
+  bool software = true;
+  for (int step = kSeqIdle; step <= kSeqTrack; ++step)
+    software &= LqSequencer::controls(false, step, 0, 8192, 0, 0, true, true).bias_en;
+  check(software, "bias in software mode");
+  struct Half {
+    uint32_t length;
+    uint32_t count;
+    bool bias;
+  };
+  const Half halves[] = {
+      {8192, 4095, false}, {8192, 4096, true}, {7, 2, false},
+      {7, 3, true},        {2, 0, false},      {2, 1, true},
+      {1, 0, true},        {0, 0, true},       {0xFFFFFF, 0x7FFFFE, false},
+      {0xFFFFFF, 0x7FFFFF, true}};
+  for (const Half& h : halves)
+    check(LqSequencer::controls(true, kSeqFfe, h.count, h.length, all, 0, false, false).bias_en ==
+              h.bias,
+          "FFE bias at count " + std::to_string(h.count) + " of " + std::to_string(h.length));
 }
 
 // ----------------------------------------------------------------------------
@@ -1334,6 +1361,228 @@ void test_sequencer_calibration_end() {
 }
 
 // ----------------------------------------------------------------------------
+// Timing bias during bring-up
+// ----------------------------------------------------------------------------
+// Two models take the same words, one of them with TIMING_BIAS at 0. The bias
+// enable of every cycle is compared with one formed from the words driven, and
+// the difference of the two integrals may step only by B_e, and only for a
+// token registered in a cycle with the bias.
+struct BiasBench {
+  Driver biased;
+  Driver plain;
+  std::mt19937 rng;
+  std::vector<uint64_t> words;
+  int previous_step = kSeqIdle;
+  uint64_t ffe_entry = 0;
+  uint32_t ffe_length = kSeqLenReset[2];
+  bool enable = false;
+  int bias_value;  // TIMING_BIAS of the biased model
+  bool bias_last = false;
+  int scaled_last = 0;
+  int64_t difference_last = 0;
+
+  // Since the last clear
+  int cycles[kSeqTrack + 1] = {};
+  int acting[kSeqTrack + 1] = {};
+  uint64_t first_ffe_bias = 0;
+  bool moved = false;
+  int errors = 0;
+  std::string first_error;
+
+  BiasBench(bool dfe, uint32_t seed)
+      : biased(20, dfe), plain(20, dfe), rng(seed), bias_value(timing_bias_reset(dfe)) {}
+
+  void clear() {
+    for (int s = kSeqIdle; s <= kSeqTrack; ++s) cycles[s] = acting[s] = 0;
+    first_ffe_bias = 0;
+    moved = false;
+    errors = 0;
+    first_error.clear();
+  }
+
+  void error(const std::string& what) {
+    if (errors++ == 0) first_error = what;
+  }
+
+  // One cycle, with a write access while psel is 1
+  void cycle(bool psel = false, bool penable = false, uint32_t addr = 0, uint32_t data = 0,
+             uint32_t plain_data = 0) {
+    const uint64_t now = biased.model.cycle();
+    const int step = biased.model.sequencer().step();
+    if (step == kSeqFfe && previous_step != kSeqFfe) ffe_entry = now;
+    previous_step = step;
+
+    // Words in two of every three cycles
+    const bool valid = now % 3 != 0;
+    if (valid) {
+      for (int& x : biased.samples) x = std::uniform_int_distribution<int>(0, 1)(rng) ? 40 : -40;
+      words.push_back(now);
+    }
+    plain.samples = biased.samples;
+    biased.valid = plain.valid = valid;
+    biased.step(psel, penable, psel, addr, data);
+    plain.step(psel, penable, psel, addr, plain_data);
+
+    // Count of the step: words on the port from cycle s - 1 to cycle now - 2
+    const long count = std::count_if(words.begin(), words.end(), [&](uint64_t t) {
+      return t + 1 >= ffe_entry && t + 2 <= now;
+    });
+    bool expected = !enable || step == kSeqDfe || step == kSeqTrack;
+    if (enable && step == kSeqFfe) expected = count >= static_cast<long>(ffe_length / 2);
+    const bool bias = biased.model.controls().bias_en;
+    if (bias != expected)
+      error("cycle " + std::to_string(now) + " step " + std::to_string(step) + " count " +
+            std::to_string(count) + ": bias " + std::to_string(bias));
+    ++cycles[step];
+    if (bias) ++acting[step];
+    if (step == kSeqFfe && bias && !first_ffe_bias) first_ffe_bias = now;
+
+    // A token registered in cycle now - 1 is applied at the end of this one
+    const int64_t difference = static_cast<int64_t>(biased.model.timing().integral()) -
+                               plain.model.timing().integral();
+    const int64_t change = difference - difference_last;
+    if (change != 0 && (!bias_last || change != scaled_last))
+      error("cycle " + std::to_string(now) + ": integral moved by " + std::to_string(change));
+    if (change != 0) moved = true;
+    difference_last = difference;
+    bias_last = bias;
+    scaled_last = bias ? LqTiming::scaled_bias(bias_value, biased.model.cal_ampl()) : 0;
+  }
+
+  // Writes both models, each with its own data
+  void write(uint32_t addr, uint32_t data, uint32_t plain_data) {
+    cycle(true, false, addr, data, plain_data);
+    cycle(true, true, addr, data, plain_data);
+    if (biased.out.pslverr || plain.out.pslverr)
+      error("write of " + std::to_string(addr) + " refused");
+    if (addr == kRegSeqCtrl) enable = data & kSeqEnable;
+    if (addr == kRegSeqLen0 + 8) ffe_length = data;
+  }
+  void write(uint32_t addr, uint32_t data) { write(addr, data, data); }
+
+  void run(int count) {
+    for (int i = 0; i < count; ++i) cycle();
+  }
+
+  // Runs until the step is held, at most limit cycles
+  bool run_to(int step, int limit = 400) {
+    for (int i = 0; i < limit && biased.model.sequencer().step() != step; ++i) cycle();
+    return biased.model.sequencer().step() == step;
+  }
+
+  // Cycle of the port word that completes count words from cycle first on
+  uint64_t word_at(uint64_t first, uint32_t count) const {
+    for (uint64_t t : words)
+      if (t >= first && --count == 0) return t;
+    return 0;
+  }
+};
+
+void test_sequencer_bias(bool dfe) {
+  const std::string tag = dfe ? " dfe" : " ffe";
+  BiasBench b(dfe, dfe ? 53 : 51);
+  std::mt19937 rng(dfe ? 55 : 54);
+  std::mt19937 rng_plain = rng;
+  b.biased.reset();
+  b.plain.reset();
+  b.biased.los_off(rng);
+  b.plain.los_off(rng_plain);
+  b.write(kRegCalWords, 2);
+  b.write(kRegCalShift, 14);
+  b.write(kRegSeqLen0, 20);
+  b.write(kRegSeqLen0 + 4, 3);
+  if (dfe) b.write(kRegSeqLen0 + 12, 4);
+  b.write(kRegSeqLen0 + 8, 7);
+  // Slow gains keep the phase off the rails, where the integral can hold
+  b.write(kRegTimingGain, 0xFFFF);
+  b.write(kRegTimingBias, static_cast<uint32_t>(b.bias_value) & 0xFFF, 0);
+
+  // Software mode, with timing recovery running
+  b.write(kRegAdaptCtrl, kAdaptRun | kAdaptLevel);
+  b.write(kRegTimingCtrl, kTimingRun);
+  b.clear();
+  b.run(60);
+  check(b.errors == 0 && b.acting[kSeqIdle] == b.cycles[kSeqIdle] && b.moved,
+        "bias acts in every cycle in software mode" + tag, b.first_error);
+  b.write(kRegTimingCtrl, 0);
+  b.write(kRegAdaptCtrl, kAdaptCtrlReset);
+
+  // Bring-up with an odd SEQ_LEN_FFE
+  b.write(kRegSeqCtrl, kSeqEnable);
+  b.run(4);
+  b.clear();
+  b.write(kRegCmd, kCmdSeqStart);
+  bool reached = b.run_to(kSeqTrack);
+  const uint64_t ffe_entry = b.ffe_entry;
+  b.run(30);
+  check(reached && b.errors == 0, "bias enable in every cycle of a bring-up" + tag, b.first_error);
+  check(b.cycles[kSeqIdle] > 0 && b.cycles[kSeqOffset] > 0 && b.cycles[kSeqTiming] > 0 &&
+            b.acting[kSeqIdle] + b.acting[kSeqOffset] + b.acting[kSeqTiming] == 0,
+        "no bias in IDLE, OFFSET and TIMING" + tag);
+  check(b.first_ffe_bias == b.word_at(ffe_entry - 1, 3) + 2 && b.first_ffe_bias > ffe_entry,
+        "bias from the cycle after the third FFE word is counted" + tag,
+        std::to_string(b.first_ffe_bias) + " entry " + std::to_string(ffe_entry));
+  check(b.acting[kSeqTrack] == b.cycles[kSeqTrack] && b.cycles[kSeqTrack] > 0 &&
+            (!dfe || (b.cycles[kSeqDfe] > 0 && b.acting[kSeqDfe] == b.cycles[kSeqDfe])),
+        "bias in DFE and TRACK" + tag);
+  check(b.moved, "bias reaches the integral" + tag);
+
+  // Loss of signal from TRACK restarts at TIMING with a new count
+  b.clear();
+  b.write(kRegLosOn, 1000000);
+  b.write(kRegLosOn, 0);
+  for (int i = 0; i < 100 && !b.biased.model.sequencer().frozen(); ++i) b.cycle();
+  const bool frozen = b.biased.model.sequencer().frozen();
+  for (int i = 0; i < 100 && b.biased.model.sequencer().frozen(); ++i) b.cycle();
+  const bool restarted = b.biased.model.sequencer().step() == kSeqTiming;
+  const int track_cycles = b.cycles[kSeqTrack];
+  reached = b.run_to(kSeqTrack);
+  const uint64_t restart_entry = b.ffe_entry;
+  b.run(10);
+  check(frozen && restarted && reached && b.errors == 0 && track_cycles > 0,
+        "bias after a restart from TRACK" + tag, b.first_error);
+  check(b.cycles[kSeqTiming] > 0 && b.acting[kSeqTiming] == 0 &&
+            b.first_ffe_bias == b.word_at(restart_entry - 1, 3) + 2 &&
+            b.first_ffe_bias > restart_entry,
+        "restart holds the bias off in TIMING and the first half of FFE" + tag);
+
+  // SEQ_LEN_FFE of 0 and 1: the bias acts in the whole step
+  for (uint32_t length : {0u, 1u}) {
+    const std::string name = " with SEQ_LEN_FFE " + std::to_string(length) + tag;
+    b.write(kRegSeqLen0 + 8, length);
+    b.clear();
+    b.write(kRegCmd, kCmdSeqStart);
+    reached = b.run_to(kSeqOffset) && b.run_to(kSeqTrack);
+    b.run(4);
+    check(reached && b.errors == 0 && b.cycles[kSeqFfe] > 0 &&
+              b.acting[kSeqFfe] == b.cycles[kSeqFfe] && b.first_ffe_bias == b.ffe_entry,
+          "bias from the first FFE cycle" + name, b.first_error);
+  }
+
+  // A lower SEQ_LEN_FFE acts from the cycle after its access cycle
+  b.write(kRegSeqLen0 + 8, 60);
+  b.clear();
+  b.write(kRegCmd, kCmdSeqStart);
+  reached = b.run_to(kSeqOffset) && b.run_to(kSeqFfe);
+  b.run(15);
+  const bool early = b.first_ffe_bias != 0;
+  b.write(kRegSeqLen0 + 8, 16);
+  const uint64_t access = b.biased.model.cycle() - 1;
+  b.run(4);
+  check(reached && !early && b.errors == 0 && b.first_ffe_bias == access + 1,
+        "bias from the cycle after a SEQ_LEN_FFE write" + tag, b.first_error);
+
+  // EN at 0 returns to software mode
+  b.write(kRegSeqCtrl, 0);
+  b.clear();
+  b.run(10);
+  check(b.errors == 0 && b.cycles[kSeqIdle] == 10 && b.acting[kSeqIdle] == 10,
+        "bias acts once SEQ_CTRL.EN is 0" + tag, b.first_error);
+  check(b.biased.model.loops_exact() && b.biased.model.timing().rails() == 0,
+        "bias bench exact and off the rails" + tag);
+}
+
+// ----------------------------------------------------------------------------
 // Monitor window and PRBS checker at the registers
 // ----------------------------------------------------------------------------
 void test_monitor_cycles(bool dfe) {
@@ -1471,6 +1720,8 @@ int main() {
   test_calibration_blocks();
   test_sequencer_los_start();
   test_sequencer_calibration_end();
+  test_sequencer_bias(false);
+  test_sequencer_bias(true);
   test_calibration_cycles(false);
   test_calibration_cycles(true);
   test_los_write_cycle();
