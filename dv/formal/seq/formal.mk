@@ -1,8 +1,9 @@
 # ============================================================================
-# formal.mk : bring-up bound and restart proof of the sequencer
+# formal.mk : bring-up bound, restart and bias proof of the sequencer
 # ============================================================================
 
-FORMAL_SEQ_TASKS := restart_ffe restart_dfe bound_ffe bound_dfe cover_restart cover_bound
+FORMAL_SEQ_TASKS := restart_ffe restart_dfe bound_ffe bound_dfe cover_restart cover_bound \
+                    bias_ffe bias_dfe cover_bias
 
 .PHONY: formal_seq
 formal_seq:

@@ -1,9 +1,10 @@
 // ============================================================================
-// lq_seq_formal.sv : bring-up bound and restart proof harness for lq_seq
+// lq_seq_formal.sv : bring-up bound, restart and bias proof harness for lq_seq
 // ============================================================================
 module lq_seq_formal #(
     parameter integer DFE   = 1,
-    parameter integer BOUND = 1
+    parameter integer BOUND = 1,
+    parameter integer BIAS  = 0
 ) (
     clk,
     rst_n,
@@ -36,6 +37,8 @@ module lq_seq_formal #(
   localparam integer LEN_MAX  = 3;
   localparam integer CAL_W    = 2;
   localparam integer SINCE_W  = 5;
+  localparam integer BIAS_MAX = 7;
+  localparam integer COUNT_W  = 3;
   // verilog_format: on
 
   input clk;
@@ -74,6 +77,7 @@ module lq_seq_formal #(
   wire                     ctl_en_level;
   wire                     ctl_halt_a;
   wire                     ctl_halt_t;
+  wire                     ctl_bias_en;
   wire [LQ_SEQ_STEP_W-1:0] seq_step;
   wire [LQ_SEQ_DONE_W-1:0] seq_done;
   wire                     seq_frozen;
@@ -111,6 +115,7 @@ module lq_seq_formal #(
       .ctl_en_level    (ctl_en_level),
       .ctl_halt_a      (ctl_halt_a),
       .ctl_halt_t      (ctl_halt_t),
+      .ctl_bias_en     (ctl_bias_en),
       .seq_step        (seq_step),
       .seq_done        (seq_done),
       .seq_frozen      (seq_frozen),
@@ -224,6 +229,67 @@ module lq_seq_formal #(
         cover (rst_n && restart_due && cfg_seq_en && seq_step == LQ_SEQ_TIMING);
         cover (rst_n && restart_due && cfg_seq_en && seq_step == LQ_SEQ_OFFSET && step_last ==
                LQ_SEQ_OFFSET && done_last == 4'b0000);
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Detector bias
+  // ==========================================================================
+  // Reference word count of the FFE step. A word at I1 counts in a cycle
+  // without los or freeze, and a new FFE step starts again from 0.
+  reg  [COUNT_W-1:0] ffe_count;
+  reg                bias_last;
+  wire               bias_half;
+  wire               bias_step;
+  wire               bias_none;
+
+  assign bias_half = ffe_count >= (cfg_len_ffe >> 1);
+  assign bias_step = seq_step == LQ_SEQ_TRACK || (DFE != 0 && seq_step == LQ_SEQ_DFE);
+  assign bias_none = seq_step == LQ_SEQ_IDLE || seq_step == LQ_SEQ_OFFSET ||
+      seq_step == LQ_SEQ_TIMING;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ffe_count <= {COUNT_W{1'b0}};
+    end else if (seq_step != LQ_SEQ_FFE) begin
+      ffe_count <= {COUNT_W{1'b0}};
+    end else if (ing_valid_i1 && !ing_los && !seq_frozen && ffe_count != {COUNT_W{1'b1}}) begin
+      ffe_count <= ffe_count + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    bias_last <= ctl_bias_en;
+  end
+
+  // Software mode and the steps without a count
+  always @* begin
+    if (rst_n) begin
+      if (!cfg_seq_en) assert (ctl_bias_en);
+      if (cfg_seq_en && bias_none) assert (!ctl_bias_en);
+      if (cfg_seq_en && bias_step) assert (ctl_bias_en);
+      if (cfg_seq_en && seq_step == LQ_SEQ_FFE && cfg_len_ffe < 2) assert (ctl_bias_en);
+    end
+  end
+
+  generate
+    if (BIAS != 0) begin : g_bias
+      // Short lengths, so that the reference count covers the FFE step, with
+      // any stream, loss of signal and restart
+      always @* begin
+        assume (cfg_len_offset <= BIAS_MAX && cfg_len_timing <= BIAS_MAX);
+        assume (cfg_len_ffe <= BIAS_MAX && cfg_len_dfe <= BIAS_MAX);
+      end
+
+      always @* begin
+        if (rst_n && cfg_seq_en && seq_step == LQ_SEQ_FFE) assert (ctl_bias_en == bias_half);
+      end
+
+      // The bias starts in the middle of a step of 7 words
+      always @* begin
+        cover (rst_n && cfg_seq_en && seq_step == LQ_SEQ_FFE && step_last == LQ_SEQ_FFE &&
+               cfg_len_ffe == BIAS_MAX && ctl_bias_en && !bias_last);
       end
     end
   endgenerate
