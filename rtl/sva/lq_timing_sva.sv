@@ -19,6 +19,7 @@ module lq_timing_sva (
     input logic [11:0] cfg_timing_bias,
     input logic [ 8:0] ing_cal_ampl,
     input logic        ing_cal_ampl_valid,
+    input logic        ctl_bias_en,
     input logic [13:0] tim_bias
 );
 
@@ -137,7 +138,8 @@ module lq_timing_sva (
   // ---------------------------------------------------------------------------
   // Detector bias
   // ---------------------------------------------------------------------------
-  // floor(B x M / 128), with M at 128 before the first amplitude
+  // floor(B x M / 128), with M at 128 before the first amplitude, and 0
+  // while the sequencer holds the bias off
   logic signed [11:0] bias_register;
   logic signed [13:0] bias_seen;
   int                 bias_scale;
@@ -146,17 +148,18 @@ module lq_timing_sva (
   assign bias_register = cfg_timing_bias;
   assign bias_seen     = tim_bias;
   assign bias_scale    = ing_cal_ampl_valid ? int'(ing_cal_ampl) : 128;
-  assign bias_expected = (int'(bias_register) * bias_scale) >>> 7;
+  assign bias_expected = ctl_bias_en ? (int'(bias_register) * bias_scale) >>> 7 : 0;
 
   a_bias_scaled :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) int'(bias_seen) == bias_expected)
   else
     $error(
-        "detector bias %0d, expected %0d from TIMING_BIAS %0d and scale %0d",
+        "detector bias %0d, expected %0d from TIMING_BIAS %0d, scale %0d and enable %0d",
         bias_seen,
         bias_expected,
         bias_register,
-        bias_scale
+        bias_scale,
+        ctl_bias_en
     );
 
 endmodule
