@@ -280,7 +280,9 @@ shifted right by 7. Both operands are registers, so the 12 x 10 product is
 formed beside the detector terms and the loop cycle only sees a 15-bit
 detector output. The reset value of ``TIMING_BIAS`` is the parameter
 ``TIMING_BIAS_RESET`` of each top, passed through ``lq_core`` to
-``lq_regs_adapt``.
+``lq_regs_adapt``. The sequencer gates the bias to 0 until the middle of the
+FFE step, by a compare of the step's word count with half of ``SEQ_LEN_FFE``
+that runs beside the product.
 
 The sequencer enables the FFE and h1 groups together from the FFE step on, so
 that h1 and not the first post-cursor tap takes the first post-cursor of the
@@ -388,8 +390,10 @@ from registers. Place and route runs at the reduced size LANES = 20 from the
 same configuration and constraints (``make pnr``), with the results in
 `Results <results.rst>`__, section 7. The design contains no RAM macro and
 no clock gate cell. The
-asynchronous reset is released through two ``lq_reset_sync`` instances, the
-only synchronizers: one for the register file and one for the datapath.
-Both are cleared by ``rst_n`` alone; ``CTRL.DP_RESET`` enters the datapath
-one as data, so every asynchronous clear in the block comes from ``rst_n``
-through a synchronizer and no logic drives a clear pin.
+asynchronous reset is released through one ``lq_reset_sync``, the only
+synchronizer, which gives the reset of the register file and that of the
+datapath. A single first flip-flop decides the release edge for both, so the
+two parts leave reset on the same edge whatever the timing of ``rst_n``.
+``CTRL.DP_RESET`` enters the datapath reset as data, so every asynchronous
+clear in the block comes from ``rst_n`` through the synchronizer and no logic
+drives a clear pin.

@@ -725,11 +725,24 @@ lanes of a token it forms the Mueller-Muller output
 ted = B_e + sum over j of (w_j[P] x A[a_(n_j - 1)] - w_j[P + 1] x A[a_(n_j)])
 
 on the trimmed samples and the final levels, never on the equalized
-samples, computed exactly. The bias is B_e = floor(B x M / 128), where B is
-``TIMING_BIAS`` and M is ``CAL_AMPL.AMPL``, or 128 while ``CAL_AMPL.VALID``
-is 0, both as held in cycle t + D + 1. The sum grows with the signal swing,
-and scaling the bias by the measured amplitude keeps the shift of the lock
-point in codes independent of the swing.
+samples, computed exactly. The bias is B_e = floor(B x M / 128) while the
+bias acts and 0 otherwise, where B is ``TIMING_BIAS`` and M is
+``CAL_AMPL.AMPL``, or 128 while ``CAL_AMPL.VALID`` is 0, all as held in cycle
+t + D + 1. The sum grows with the signal swing, and scaling the bias by the
+measured amplitude keeps the shift of the lock point in codes independent of
+the swing.
+
+With ``SEQ_CTRL.EN`` at 0 the bias acts in every cycle. With ``SEQ_CTRL.EN``
+at 1 it acts in the DFE and TRACK steps, and in a cycle of the FFE step in
+which the word count of the step (section 10.1) is at least floor(L / 2),
+where L is ``SEQ_LEN_FFE`` as held in that cycle. A word on the port in cycle
+t is counted in cycle t + 1 and takes part in this comparison from cycle
+t + 2 on. The bias does not act in the earlier steps, also after a restart
+on loss of signal. The detector is decision directed and pulls in only a few
+codes while the eye is still unequalized, and a bias applied then can carry
+the loop past that range to a rail. The FFE opens the eye in the first half
+of its step at the unbiased lock point, and the bias then moves the lock
+point by its one to two codes.
 
 With B at 0 the lock point is where the first pre-cursor and post-cursor of
 the channel are equal, which no FFE or DFE tap changes, so the loop does not
@@ -737,10 +750,13 @@ drift against adaptation. Near the lock point the mean of the sum falls as
 the code rises, and a bias moves the lock point to where that mean is -B_e.
 A negative B therefore moves the code lower (earlier sampling), by about
 B_e divided by the detector gain per code (25 to 66 per code, a code being
-1/32 UI). The reset value of
-``TIMING_BIAS`` is the build parameter ``TIMING_BIAS_RESET`` of each top,
-chosen so that the variant locks where its equalizer does well. Its value
-in the shipped configuration is given in the following table.
+1/32 UI). The reset value of ``TIMING_BIAS`` is the build parameter
+``TIMING_BIAS_RESET`` of each top, chosen on the four channels of the
+`Channel model <channel.rst>`__ document so that each variant locks where
+its equalizer does well on them. On other channels the lock point can lie a
+few codes from the best phase of the equalizer, and software then writes
+``TIMING_BIAS`` for its channel. The shipped values are given in the
+following table.
 
 =============  =====================
 Top            ``TIMING_BIAS_RESET``
@@ -863,7 +879,8 @@ With ``SEQ_CTRL.EN`` at 1 the sequencer drives the controls of section 7.1
 as the following table gives them, in every cycle from the state held in
 that cycle. In ``lq_eq_ffe`` the DFE step is skipped. h1 adapts from the FFE
 step on, so that h1 and not the first post-cursor tap takes the first
-post-cursor of the channel.
+post-cursor of the channel. The timing bias acts from the middle of the FFE
+step on (section 8.1).
 
 =========  =====  =====  =====  ==============  ===================================
 Step       run_a  run_t  track  Groups          Ends

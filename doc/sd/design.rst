@@ -198,8 +198,10 @@ the window's end. The PRBS31 checker is the equalizer's, instantiated with
 The register file follows the equalizer's conventions: zero wait states,
 ``pslverr`` for unmapped addresses, read-only writes and refused commands,
 and ``pready`` held low while the synchronized ``rst_n`` is asserted. The
-soft datapath reset enters its synchronizer as data, so ``rst_n`` alone
-drives every asynchronous clear. The reference sets and accumulators take
+register file and the datapath take the two outputs of one reset
+synchronizer, whose single first flip-flop decides the release edge of both.
+The soft datapath reset enters it as data, so ``rst_n`` alone drives every
+asynchronous clear. The reference sets and accumulators take
 ``rst_n`` only and load the grid synchronously while the datapath reset is
 active, so that the grid can follow ``REF_UNIT``.
 

@@ -30,15 +30,17 @@ Module               Function
 ``lq_tic_seq``       window state, sampling and decimation, phases, settle
                      count, update timing, lock, counts
 ``lq_tic_regs``      APB3 slave, register file, interrupts
-``lq_tic``           top, reset synchronizers, size check
+``lq_tic``           top, reset synchronizer, size check
 ===================  ===========================================================
 
 The reset synchronizer ``lq_reset_sync`` is shared with the other Lorca
-blocks. One instance releases the register file, the codes and the loop
-accumulators from ``rst_n``. A second one also takes ``CTRL.SOFT_RESET`` and
-its next value as data, so that the soft reset reaches the statistics,
+blocks. Its first output releases the register file, the codes and the loop
+accumulators from ``rst_n``. Its second output also takes ``CTRL.SOFT_RESET``
+and its next value as data, so that the soft reset reaches the statistics,
 estimation, loop update logic and sequencer in the cycle after the write and
-releases them two edges after the bit is cleared.
+releases them two edges after the bit is cleared. One first flip-flop decides
+the release edge of both outputs, so the register file and the engine leave
+a pin reset on the same edge.
 
 2. Pipeline
 ===========
