@@ -47,8 +47,9 @@ module lq_seq (
   /* verilator lint_on UNUSEDPARAM */
 
   // verilog_format: off
-  localparam       HAS_H1     = (DFE != 0) ? 1'b1 : 1'b0;
-  localparam [2:0] AFTER_FFE  = (DFE != 0) ? LQ_SEQ_DFE : LQ_SEQ_TRACK;
+  localparam         HAS_H1    = (DFE != 0) ? 1'b1 : 1'b0;
+  localparam [2:0]   AFTER_FFE = (DFE != 0) ? LQ_SEQ_DFE : LQ_SEQ_TRACK;
+  localparam integer BIAS_LOG  = (DFE != 0) ? 3 : 1;
   localparam [LQ_SEQ_LEN_W-1:0] COUNT_MAX = {LQ_SEQ_LEN_W{1'b1}};
   // verilog_format: on
 
@@ -241,11 +242,12 @@ module lq_seq (
   assign ctl_halt_a   = ~ctl_run_a | cfg_adapt_freeze | ing_los;
   assign ctl_halt_t   = ~ctl_run_t | cfg_timing_hold | ing_los;
 
-  // Timing bias from the middle of the FFE step. A bias applied while the
-  // eye is still closed carries the decision-directed loop past its pull-in
-  // range, so it waits until the FFE has opened the eye at the unbiased lock.
-  wire seq_ffe_late = (seq_state == LQ_SEQ_FFE) &
-                      (seq_count >= {1'b0, cfg_len_ffe[LQ_SEQ_LEN_W-1:1]});
+  // Timing bias from 1/2 (FFE only) or 1/8 (DFE) of the FFE step. A bias
+  // applied while the eye is still closed carries the decision-directed loop
+  // past its pull-in range, so it waits until the equalizer has opened the
+  // eye at the unbiased lock. h1 opens it sooner in the DFE variant.
+  wire [LQ_SEQ_LEN_W-1:0] seq_bias_count = cfg_len_ffe >> BIAS_LOG;
+  wire seq_ffe_late = (seq_state == LQ_SEQ_FFE) & (seq_count >= seq_bias_count);
   wire seq_bias = seq_ffe_late | (seq_state == LQ_SEQ_DFE) | seq_track;
 
   assign ctl_bias_en = ~cfg_seq_en | seq_bias;
