@@ -623,6 +623,8 @@ class LqSequencer {
   // its word count and SEQ_LEN_FFE held in a cycle
   static LqControls controls(bool seq_enable, int step, uint32_t count, uint32_t ffe_length,
                              uint32_t adapt_ctrl, uint32_t timing_ctrl, bool los, bool dfe);
+  // The bias acts from floor(SEQ_LEN_FFE / 2^n) words of the FFE step on
+  static int bias_start_log(bool dfe) { return dfe ? 3 : 1; }
 
   int step() const { return step_; }
   unsigned done() const { return done_; }

@@ -20,7 +20,7 @@ LqControls LqSequencer::controls(bool seq_enable, int step, uint32_t count,
     ctl.en_level = running && (adapt_ctrl & kAdaptLevel);
     ctl.en_ffe = step >= kSeqFfe && (adapt_ctrl & kAdaptFfe);
     ctl.en_h1 = dfe && step >= kSeqFfe && (adapt_ctrl & kAdaptH1);
-    ctl.bias_en = step > kSeqFfe || (step == kSeqFfe && count >= ffe_length / 2);
+    ctl.bias_en = step > kSeqFfe || (step == kSeqFfe && count >= (ffe_length >> bias_start_log(dfe)));
   } else {
     ctl.run_a = adapt_ctrl & kAdaptRun;
     ctl.run_t = timing_ctrl & kTimingRun;

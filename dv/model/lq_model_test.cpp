@@ -1067,6 +1067,13 @@ void test_sequencer_controls() {
     check(LqSequencer::controls(true, kSeqFfe, h.count, h.length, all, 0, false, false).bias_en ==
               h.bias,
           "FFE bias at count " + std::to_string(h.count) + " of " + std::to_string(h.length));
+  const Half eighths[] = {{8192, 1023, false}, {8192, 1024, true}, {31, 2, false},
+                          {31, 3, true},       {8, 0, false},      {8, 1, true},
+                          {7, 0, true},        {0, 0, true}};
+  for (const Half& h : eighths)
+    check(LqSequencer::controls(true, kSeqFfe, h.count, h.length, all, 0, false, true).bias_en ==
+              h.bias,
+          "DFE bias at count " + std::to_string(h.count) + " of " + std::to_string(h.length));
 }
 
 // ----------------------------------------------------------------------------
@@ -1376,6 +1383,7 @@ struct BiasBench {
   uint64_t ffe_entry = 0;
   uint32_t ffe_length = kSeqLenReset[2];
   bool enable = false;
+  bool dfe;
   int bias_value;  // TIMING_BIAS of the biased model
   bool bias_last = false;
   int scaled_last = 0;
@@ -1390,7 +1398,7 @@ struct BiasBench {
   std::string first_error;
 
   BiasBench(bool dfe, uint32_t seed)
-      : biased(20, dfe), plain(20, dfe), rng(seed), bias_value(timing_bias_reset(dfe)) {}
+      : biased(20, dfe), plain(20, dfe), rng(seed), dfe(dfe), bias_value(timing_bias_reset(dfe)) {}
 
   void clear() {
     for (int s = kSeqIdle; s <= kSeqTrack; ++s) cycles[s] = acting[s] = 0;
@@ -1428,7 +1436,8 @@ struct BiasBench {
       return t + 1 >= ffe_entry && t + 2 <= now;
     });
     bool expected = !enable || step == kSeqDfe || step == kSeqTrack;
-    if (enable && step == kSeqFfe) expected = count >= static_cast<long>(ffe_length / 2);
+    if (enable && step == kSeqFfe)
+      expected = count >= static_cast<long>(ffe_length >> LqSequencer::bias_start_log(dfe));
     const bool bias = biased.model.controls().bias_en;
     if (bias != expected)
       error("cycle " + std::to_string(now) + " step " + std::to_string(step) + " count " +
@@ -1492,7 +1501,8 @@ void test_sequencer_bias(bool dfe) {
   b.write(kRegSeqLen0, 20);
   b.write(kRegSeqLen0 + 4, 3);
   if (dfe) b.write(kRegSeqLen0 + 12, 4);
-  b.write(kRegSeqLen0 + 8, 7);
+  // Three words before the bias in both variants
+  b.write(kRegSeqLen0 + 8, dfe ? 31 : 7);
   // Slow gains keep the phase off the rails, where the integral can hold
   b.write(kRegTimingGain, 0xFFFF);
   b.write(kRegTimingBias, static_cast<uint32_t>(b.bias_value) & 0xFFF, 0);
@@ -1544,7 +1554,7 @@ void test_sequencer_bias(bool dfe) {
   check(b.cycles[kSeqTiming] > 0 && b.acting[kSeqTiming] == 0 &&
             b.first_ffe_bias == b.word_at(restart_entry - 1, 3) + 2 &&
             b.first_ffe_bias > restart_entry,
-        "restart holds the bias off in TIMING and the first half of FFE" + tag);
+        "restart holds the bias off in TIMING and the start of FFE" + tag);
 
   // SEQ_LEN_FFE of 0 and 1: the bias acts in the whole step
   for (uint32_t length : {0u, 1u}) {
@@ -1560,7 +1570,7 @@ void test_sequencer_bias(bool dfe) {
   }
 
   // A lower SEQ_LEN_FFE acts from the cycle after its access cycle
-  b.write(kRegSeqLen0 + 8, 60);
+  b.write(kRegSeqLen0 + 8, dfe ? 240 : 60);
   b.clear();
   b.write(kRegCmd, kCmdSeqStart);
   reached = b.run_to(kSeqOffset) && b.run_to(kSeqFfe);
