@@ -37,8 +37,9 @@ module lq_seq_formal #(
   localparam integer LEN_MAX  = 3;
   localparam integer CAL_W    = 2;
   localparam integer SINCE_W  = 5;
-  localparam integer BIAS_MAX = 7;
-  localparam integer COUNT_W  = 3;
+  localparam integer BIAS_LOG = (DFE != 0) ? 3 : 1;
+  localparam integer BIAS_MAX = (DFE != 0) ? 31 : 7;
+  localparam integer COUNT_W  = 5;
   // verilog_format: on
 
   input clk;
@@ -240,11 +241,11 @@ module lq_seq_formal #(
   // without los or freeze, and a new FFE step starts again from 0.
   reg  [COUNT_W-1:0] ffe_count;
   reg                bias_last;
-  wire               bias_half;
+  wire               bias_start;
   wire               bias_step;
   wire               bias_none;
 
-  assign bias_half = ffe_count >= (cfg_len_ffe >> 1);
+  assign bias_start = ffe_count >= (cfg_len_ffe >> BIAS_LOG);
   assign bias_step = seq_step == LQ_SEQ_TRACK || (DFE != 0 && seq_step == LQ_SEQ_DFE);
   assign bias_none = seq_step == LQ_SEQ_IDLE || seq_step == LQ_SEQ_OFFSET ||
       seq_step == LQ_SEQ_TIMING;
@@ -269,7 +270,8 @@ module lq_seq_formal #(
       if (!cfg_seq_en) assert (ctl_bias_en);
       if (cfg_seq_en && bias_none) assert (!ctl_bias_en);
       if (cfg_seq_en && bias_step) assert (ctl_bias_en);
-      if (cfg_seq_en && seq_step == LQ_SEQ_FFE && cfg_len_ffe < 2) assert (ctl_bias_en);
+      if (cfg_seq_en && seq_step == LQ_SEQ_FFE && (cfg_len_ffe >> BIAS_LOG) == 0)
+        assert (ctl_bias_en);
     end
   end
 
@@ -283,10 +285,10 @@ module lq_seq_formal #(
       end
 
       always @* begin
-        if (rst_n && cfg_seq_en && seq_step == LQ_SEQ_FFE) assert (ctl_bias_en == bias_half);
+        if (rst_n && cfg_seq_en && seq_step == LQ_SEQ_FFE) assert (ctl_bias_en == bias_start);
       end
 
-      // The bias starts in the middle of a step of 7 words
+      // The bias starts part-way through the longest step
       always @* begin
         cover (rst_n && cfg_seq_en && seq_step == LQ_SEQ_FFE && step_last == LQ_SEQ_FFE &&
                cfg_len_ffe == BIAS_MAX && ctl_bias_en && !bias_last);
