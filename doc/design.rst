@@ -280,9 +280,10 @@ shifted right by 7. Both operands are registers, so the 12 x 10 product is
 formed beside the detector terms and the loop cycle only sees a 15-bit
 detector output. The reset value of ``TIMING_BIAS`` is the parameter
 ``TIMING_BIAS_RESET`` of each top, passed through ``lq_core`` to
-``lq_regs_adapt``. The sequencer gates the bias to 0 until the middle of the
-FFE step, by a compare of the step's word count with half of ``SEQ_LEN_FFE``
-that runs beside the product.
+``lq_regs_adapt``. The sequencer gates the bias to 0 until part-way through
+the FFE step, by a compare of the step's word count with ``SEQ_LEN_FFE``
+shifted right by 1 (``lq_eq_ffe``) or 3 (``lq_eq_dfe``), which runs beside the
+product.
 
 The sequencer enables the FFE and h1 groups together from the FFE step on, so
 that h1 and not the first post-cursor tap takes the first post-cursor of the
