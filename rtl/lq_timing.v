@@ -96,14 +96,22 @@ module lq_timing (
     end
   endfunction
 
+  // A bias held off by the sequencer still acts where it points back to the
+  // cold code, because there it cannot carry the loop toward a rail
+  wire                        tim_bias_negative = cfg_timing_bias[LQ_TIMING_BIAS_W-1];
+  wire                        tim_code_below = phase_code < LQ_PHASE_MID[LQ_PHASE_W-1:0];
+  wire                        tim_code_above = phase_code > LQ_PHASE_MID[LQ_PHASE_W-1:0];
+  wire                        tim_bias_inward = tim_bias_negative ? tim_code_above : tim_code_below;
+  wire                        tim_bias_on = ctl_bias_en | tim_bias_inward;
+
   // Bias scaled by the amplitude, with 128 while no amplitude is measured,
-  // and 0 while the sequencer holds it off. Both operands are registers, so
-  // the product forms beside the detector terms. It fits 21 bits because the
-  // amplitude is at most 511.
+  // and 0 while it is off. Both operands are registers, so the product forms
+  // beside the detector terms. It fits 21 bits because the amplitude is at
+  // most 511.
   wire        [  SCALE_W-1:0] tim_scale = ing_cal_ampl_valid ? {1'b0, ing_cal_ampl} : SCALE_ONE;
   wire signed [PRODUCT_W-1:0] tim_product = $signed(cfg_timing_bias) * $signed(tim_scale);
   wire signed [   BIAS_W-1:0] tim_bias_full = tim_product[PRODUCT_W-1:SCALE_LOG];
-  wire signed [   BIAS_W-1:0] tim_bias = ctl_bias_en ? tim_bias_full : {BIAS_W{1'b0}};
+  wire signed [   BIAS_W-1:0] tim_bias = tim_bias_on ? tim_bias_full : {BIAS_W{1'b0}};
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire                        tim_product_unused = &{1'b0, tim_product[SCALE_LOG-1:0]};

@@ -19,7 +19,7 @@ module lq_timing_sva (
     input logic [11:0] cfg_timing_bias,
     input logic [ 8:0] ing_cal_ampl,
     input logic        ing_cal_ampl_valid,
-    input logic        ctl_bias_en,
+    input logic        tim_bias_on,
     input logic [13:0] tim_bias
 );
 
@@ -148,7 +148,7 @@ module lq_timing_sva (
   assign bias_register = cfg_timing_bias;
   assign bias_seen     = tim_bias;
   assign bias_scale    = ing_cal_ampl_valid ? int'(ing_cal_ampl) : 128;
-  assign bias_expected = ctl_bias_en ? (int'(bias_register) * bias_scale) >>> 7 : 0;
+  assign bias_expected = tim_bias_on ? (int'(bias_register) * bias_scale) >>> 7 : 0;
 
   a_bias_scaled :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) int'(bias_seen) == bias_expected)
@@ -159,7 +159,7 @@ module lq_timing_sva (
         bias_expected,
         bias_register,
         bias_scale,
-        ctl_bias_en
+        tim_bias_on
     );
 
 endmodule
