@@ -375,7 +375,9 @@ void LqModel::run_loops(const Registers& held, uint32_t held_gated) {
   tin.halt_t = ctl_.halt_t;
   tin.gain = held.timing_gain;
   tin.phase_step = held.phase_step;
-  tin.bias = ctl_.bias_en ? LqTiming::scaled_bias(held.timing_bias, cal_ampl_) : 0;
+  const int code = timing_.phase_code();
+  const bool inward = held.timing_bias < 0 ? code > kPhaseMid : code < kPhaseMid;
+  tin.bias = ctl_.bias_en || inward ? LqTiming::scaled_bias(held.timing_bias, cal_ampl_) : 0;
   tin.phase_write = loop_writes_.phase_write;
   tin.phase_data = loop_writes_.phase_data;
   tin.rail_clear = loop_writes_.rail_clear;
