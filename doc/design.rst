@@ -283,7 +283,8 @@ detector output. The reset value of ``TIMING_BIAS`` is the parameter
 ``lq_regs_adapt``. The sequencer gates the bias to 0 until part-way through
 the FFE step, by a compare of the step's word count with ``SEQ_LEN_FFE``
 shifted right by 1 (``lq_eq_ffe``) or 3 (``lq_eq_dfe``), which runs beside the
-product.
+product. Before that point the bias still acts while it points toward code
+64, where it cannot carry the loop toward a rail.
 
 The sequencer enables the FFE and h1 groups together from the FFE step on, so
 that h1 and not the first post-cursor tap takes the first post-cursor of the

@@ -737,13 +737,16 @@ at 1 it acts in the DFE and TRACK steps, and in a cycle of the FFE step in
 which the word count of the step (section 10.1) is at least floor(L / 2) in
 ``lq_eq_ffe`` and floor(L / 8) in ``lq_eq_dfe``, where L is ``SEQ_LEN_FFE``
 as held in that cycle. A word on the port in cycle t is counted in cycle
-t + 1 and takes part in this comparison from cycle t + 2 on. The bias does
-not act in the earlier steps, also after a restart on loss of signal. The
-detector is decision directed and pulls in only a few codes while the eye is
-still unequalized, and a bias applied then can carry the loop past that
-range to a rail. The equalizer first opens the eye at the unbiased lock
-point, sooner in ``lq_eq_dfe`` because h1 adapts from the start of the FFE
-step, and the bias then moves the lock point by its one to two codes.
+t + 1 and takes part in this comparison from cycle t + 2 on. In the earlier
+steps, also after a restart on loss of signal, the bias acts only in a cycle
+in which it points toward code 64: B > 0 with ``phase_code`` below 64, or
+B < 0 with ``phase_code`` above 64, with ``phase_code`` as held in cycle
+t + D + 1. The detector is decision directed and pulls in only a few codes
+while the eye is still unequalized, and a bias that points away from the cold
+code can then carry the loop past that range to a rail. The equalizer first
+opens the eye at the unbiased lock point, sooner in ``lq_eq_dfe`` because h1
+adapts from the start of the FFE step, and the bias then moves the lock
+point by its one to two codes.
 
 With B at 0 the lock point is where the first pre-cursor and post-cursor of
 the channel are equal, which no FFE or DFE tap changes, so the loop does not
@@ -880,8 +883,8 @@ With ``SEQ_CTRL.EN`` at 1 the sequencer drives the controls of section 7.1
 as the following table gives them, in every cycle from the state held in
 that cycle. In ``lq_eq_ffe`` the DFE step is skipped. h1 adapts from the FFE
 step on, so that h1 and not the first post-cursor tap takes the first
-post-cursor of the channel. The timing bias acts from part-way through the
-FFE step on (section 8.1).
+post-cursor of the channel. The timing bias acts in full from part-way
+through the FFE step on (section 8.1).
 
 =========  =====  =====  =====  ==============  ===================================
 Step       run_a  run_t  track  Groups          Ends
