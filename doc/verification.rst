@@ -472,7 +472,7 @@ Test                                 Variant   Covers
                                                write, return after the bias is cleared
 ``seq_h1_in_ffe``                    DFE       ``SHADOW_H1`` moving and ``UPDATE_COUNT`` rising in
                                                the FFE step
-``timing_pulse_post``                FFE       bring-up from cold with ``MAIN_POS`` 2 on the pulse
+``timing_pulse_post``                both      bring-up from cold with ``MAIN_POS`` 2 on the pulse
                                                g(t) + 0.3 g(t - 1) in place of the channel, where
                                                g(t) = exp(-t^2 / 0.32) with t in UI, at 14 LSB per
                                                unit level with 1.2 LSB rms of noise, for 2^21
@@ -480,7 +480,7 @@ Test                                 Variant   Covers
                                                never at a rail, no rail bit or ``PHASE_RAIL`` at
                                                the end, final code within 4 of the Mueller-Muller
                                                zero, SER below 10^-3 in TRACK
-``timing_pulse_pre``                 DFE       as ``timing_pulse_post`` on g(t) + 0.3 g(t + 1)
+``timing_pulse_pre``                 both      as ``timing_pulse_post`` on g(t) + 0.3 g(t + 1)
 ``timing_pulse_post_no_bias``        FFE       as ``timing_pulse_post`` with ``TIMING_BIAS``
                                                written 0 before the cold start
 ``timing_pulse_pre_no_bias``         DFE       as ``timing_pulse_pre`` with ``TIMING_BIAS``

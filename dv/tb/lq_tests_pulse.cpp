@@ -163,8 +163,8 @@ void pulse_bringup(LqBench& bench, Echo echo, bool clear_bias, uint64_t noise_se
 
 }  // namespace
 
-LQ_TEST(timing_pulse_post, kFfe) { pulse_bringup(bench, Echo::kPost, false, 71); }
-LQ_TEST(timing_pulse_pre, kDfe) { pulse_bringup(bench, Echo::kPre, false, 72); }
+LQ_TEST(timing_pulse_post, kBoth) { pulse_bringup(bench, Echo::kPost, false, 71); }
+LQ_TEST(timing_pulse_pre, kBoth) { pulse_bringup(bench, Echo::kPre, false, 72); }
 
 // The same with TIMING_BIAS 0, where the lock point is the Mueller-Muller zero
 LQ_TEST(timing_pulse_post_no_bias, kFfe) { pulse_bringup(bench, Echo::kPost, true, 71); }
