@@ -2,6 +2,7 @@
 // lq_model_test.cpp : self-checks of the reference model
 // ============================================================================
 #include <algorithm>
+#include <climits>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -1373,18 +1374,46 @@ void test_sequencer_calibration_end() {
 // Two models take the same words, one of them with TIMING_BIAS at 0. The bias
 // enable of every cycle is compared with one formed from the words driven, and
 // the difference of the two integrals may step only by B_e, and only for a
-// token registered in a cycle with the bias.
+// token whose bias was formed in a cycle with that enable or with a code
+// toward which the bias points.
+
+// B_e = floor(B x M / 128), M = CAL_AMPL.AMPL or 128 while VALID is 0
+int expected_bias(int bias, uint32_t cal_ampl) {
+  const int scale =
+      (cal_ampl & kCalAmplValid) ? static_cast<int>(cal_ampl & kCalAmplMask) : kUnity;
+  const int product = bias * scale;
+  return product >= 0 ? product / kUnity : -((-product + kUnity - 1) / kUnity);
+}
+
+// B > 0 below code 64, or B < 0 above it
+bool points_toward_mid(int bias, int code) {
+  return (bias > 0 && code < kPhaseMid) || (bias < 0 && code > kPhaseMid);
+}
+
 struct BiasBench {
+  // Expectation of one cycle
+  struct Held {
+    bool valid = false;
+    int step = kSeqIdle;
+    bool start = false;  // bias enable from the step and its count
+    int code = kPhaseMid;
+    bool bias = false;  // a token formed in this cycle takes B_e
+    int scaled = 0;
+  };
+
   Driver biased;
   Driver plain;
   std::mt19937 rng;
   std::vector<uint64_t> words;
+  std::vector<Held> held;  // by cycle
   int previous_step = kSeqIdle;
   uint64_t ffe_entry = 0;
   uint32_t ffe_length = kSeqLenReset[2];
   bool enable = false;
   bool dfe;
   int bias_value;  // TIMING_BIAS of the biased model
+  int sample = 0;  // every lane takes it, or +-40 at random while 0
+  bool exact = false;  // predict each token, for a sequencer run with los low
   bool bias_last = false;
   int scaled_last = 0;
   int64_t difference_last = 0;
@@ -1397,19 +1426,46 @@ struct BiasBench {
   int errors = 0;
   std::string first_error;
 
+  // Predicted tokens since the last clear, by the step in which each was formed
+  int early_tokens[kSeqTrack + 1] = {};  // before the start point
+  int64_t early_change = 0;
+  int early_code_low = INT_MAX;
+  int early_code_high = INT_MIN;
+  int late_tokens = 0;
+  int64_t late_change = 0;
+
   BiasBench(bool dfe, uint32_t seed)
       : biased(20, dfe), plain(20, dfe), rng(seed), dfe(dfe), bias_value(timing_bias_reset(dfe)) {}
 
   void clear() {
-    for (int s = kSeqIdle; s <= kSeqTrack; ++s) cycles[s] = acting[s] = 0;
+    for (int s = kSeqIdle; s <= kSeqTrack; ++s) cycles[s] = acting[s] = early_tokens[s] = 0;
     first_ffe_bias = 0;
     moved = false;
     errors = 0;
     first_error.clear();
+    early_change = late_change = 0;
+    late_tokens = 0;
+    early_code_low = INT_MAX;
+    early_code_high = INT_MIN;
   }
 
   void error(const std::string& what) {
     if (errors++ == 0) first_error = what;
+  }
+
+  // Whether a token is applied at the end of cycle now, from the word on the
+  // port in cycle now - D - 2 and the steps since its selection. Returns false
+  // for a word selected in TRACK, whose cadence the bench does not follow.
+  bool token_applied(uint64_t now, bool& token) const {
+    const uint64_t delay = (dfe ? kErrDfe : kErrFfe) + 2;
+    token = false;
+    if (now < delay || !held[now - delay].valid) return true;
+    const uint64_t selected = now - delay + 2;
+    for (uint64_t c = selected; c <= now; ++c)
+      if (held[c].step < kSeqTiming) return true;
+    if (held[selected].step == kSeqTrack) return false;
+    token = true;
+    return true;
   }
 
   // One cycle, with a write access while psel is 1
@@ -1417,13 +1473,15 @@ struct BiasBench {
              uint32_t plain_data = 0) {
     const uint64_t now = biased.model.cycle();
     const int step = biased.model.sequencer().step();
+    const int code = biased.model.timing().phase_code();
     if (step == kSeqFfe && previous_step != kSeqFfe) ffe_entry = now;
     previous_step = step;
 
     // Words in two of every three cycles
     const bool valid = now % 3 != 0;
     if (valid) {
-      for (int& x : biased.samples) x = std::uniform_int_distribution<int>(0, 1)(rng) ? 40 : -40;
+      for (int& x : biased.samples)
+        x = sample ? sample : (std::uniform_int_distribution<int>(0, 1)(rng) ? 40 : -40);
       words.push_back(now);
     }
     plain.samples = biased.samples;
@@ -1446,16 +1504,55 @@ struct BiasBench {
     if (bias) ++acting[step];
     if (step == kSeqFfe && bias && !first_ffe_bias) first_ffe_bias = now;
 
-    // A token registered in cycle now - 1 is applied at the end of this one
+    // Expectation of the cycle
+    if (held.size() <= now) held.resize(now + 1);
+    Held& entry = held[now];
+    entry.valid = valid;
+    entry.step = step;
+    entry.start = expected;
+    entry.code = code;
+    entry.bias = expected || points_toward_mid(bias_value, code);
+    entry.scaled = entry.bias ? expected_bias(bias_value, biased.model.cal_ampl()) : 0;
+
+    // A code write clears both integrals at the end of its access cycle
     const int64_t difference = static_cast<int64_t>(biased.model.timing().integral()) -
                                plain.model.timing().integral();
+    if (psel && penable && addr == kRegPhaseCode) {
+      if (biased.model.timing().integral() != 0 || plain.model.timing().integral() != 0)
+        error("cycle " + std::to_string(now) + ": integral kept over a code write");
+      difference_last = 0;
+      bias_last = entry.bias;
+      scaled_last = entry.scaled;
+      return;
+    }
+
+    // A token registered in cycle now - 1 is applied at the end of this one
     const int64_t change = difference - difference_last;
     if (change != 0 && (!bias_last || change != scaled_last))
       error("cycle " + std::to_string(now) + ": integral moved by " + std::to_string(change));
     if (change != 0) moved = true;
     difference_last = difference;
-    bias_last = bias;
-    scaled_last = bias ? LqTiming::scaled_bias(bias_value, biased.model.cal_ampl()) : 0;
+    bias_last = entry.bias;
+    scaled_last = entry.scaled;
+
+    // Every token predicted
+    bool token = false;
+    if (!exact || !token_applied(now, token)) return;
+    const int64_t want = token ? held[now - 1].scaled : 0;
+    if (change != want)
+      error("cycle " + std::to_string(now) + ": integral moved by " + std::to_string(change) +
+            ", expected " + std::to_string(want));
+    if (!token) return;
+    const Held& formed = held[now - 1];
+    if (formed.start) {
+      ++late_tokens;
+      late_change += change;
+    } else {
+      ++early_tokens[formed.step];
+      early_change += change;
+      early_code_low = std::min(early_code_low, formed.code);
+      early_code_high = std::max(early_code_high, formed.code);
+    }
   }
 
   // Writes both models, each with its own data
@@ -1590,6 +1687,97 @@ void test_sequencer_bias(bool dfe) {
         "bias acts once SEQ_CTRL.EN is 0" + tag, b.first_error);
   check(b.biased.model.loops_exact() && b.biased.model.timing().rails() == 0,
         "bias bench exact and off the rails" + tag);
+}
+
+// Bias before the start point, from a code written on either side of 64 and
+// at 64
+void test_sequencer_bias_toward_mid(bool dfe) {
+  const std::string tag = dfe ? " dfe" : " ffe";
+  for (int code : {40, 90, kPhaseMid}) {
+    const std::string name = " at code " + std::to_string(code) + tag;
+    BiasBench b(dfe, (dfe ? 71 : 70) + code);
+    std::mt19937 rng(dfe ? 59 : 58);
+    std::mt19937 rng_plain = rng;
+    b.biased.reset();
+    b.plain.reset();
+    b.biased.los_off(rng);
+    b.plain.los_off(rng_plain);
+    // Equal samples give a detector sum of 0, so the code stays at 64 unless a bias acts
+    if (code == kPhaseMid) b.sample = 40;
+    b.write(kRegCalWords, 2);
+    b.write(kRegCalShift, 14);
+    b.write(kRegSeqLen0, 20);
+    b.write(kRegSeqLen0 + 4, 24);
+    b.write(kRegSeqLen0 + 8, 64);
+    if (dfe) b.write(kRegSeqLen0 + 12, 4);
+    b.write(kRegTimingGain, 0xFFFF);
+    b.write(kRegTimingBias, static_cast<uint32_t>(b.bias_value) & 0xFFF, 0);
+
+    // Code written in IDLE, where timing does not run
+    b.write(kRegSeqCtrl, kSeqEnable);
+    b.write(kRegPhaseCode, static_cast<uint32_t>(code));
+    check(b.errors == 0 && b.biased.model.timing().phase_code() == code &&
+              b.plain.model.timing().phase_code() == code,
+          "PHASE_CODE written before the start" + name, b.first_error);
+
+    // Bring-up
+    b.clear();
+    b.exact = true;
+    b.write(kRegCmd, kCmdSeqStart);
+    bool reached = b.run_to(kSeqTrack, 1000);
+    b.run(30);
+    b.exact = false;
+    const bool toward = points_toward_mid(b.bias_value, code);
+    auto on_side = [&]() {
+      if (code < kPhaseMid) return b.early_code_high < kPhaseMid;
+      if (code > kPhaseMid) return b.early_code_low > kPhaseMid;
+      return b.early_code_low == code && b.early_code_high == code;
+    };
+    int scaled = expected_bias(b.bias_value, b.biased.model.cal_ampl());
+    int tokens = b.early_tokens[kSeqTiming] + b.early_tokens[kSeqFfe];
+    int64_t want = toward ? static_cast<int64_t>(tokens) * scaled : 0;
+    check(reached && b.errors == 0, "integral of every token of a bring-up" + name,
+          b.first_error);
+    check(b.early_tokens[kSeqTiming] > 0 && b.early_tokens[kSeqFfe] > 0 && on_side() &&
+              b.early_tokens[kSeqIdle] + b.early_tokens[kSeqOffset] == 0,
+          "tokens in TIMING and the early FFE step" + name,
+          std::to_string(b.early_tokens[kSeqTiming]) + " " +
+              std::to_string(b.early_tokens[kSeqFfe]) + " codes " +
+              std::to_string(b.early_code_low) + " to " + std::to_string(b.early_code_high));
+    check(b.early_change == want,
+          (toward ? "bias before the start point" : "no bias before the start point") + name,
+          std::to_string(tokens) + " tokens, difference " + std::to_string(b.early_change) +
+              ", expected " + std::to_string(want));
+    check(b.late_tokens > 0 && b.late_change != 0, "bias from the start point on" + name);
+    check(b.biased.model.loops_exact() && b.biased.model.timing().rails() == 0,
+          "bias bench exact and off the rails" + name);
+
+    // Loss of signal restarts at TIMING with the code where it was
+    if (code == kPhaseMid) continue;
+    b.write(kRegLosOn, 1000000);
+    b.write(kRegLosOn, 0);
+    for (int i = 0; i < 100 && !b.biased.model.sequencer().frozen(); ++i) b.cycle();
+    const bool frozen = b.biased.model.sequencer().frozen();
+    for (int i = 0; i < 100 && b.biased.model.sequencer().frozen(); ++i) b.cycle();
+    const bool restarted = b.biased.model.sequencer().step() == kSeqTiming;
+    b.clear();
+    b.exact = true;
+    reached = b.run_to(kSeqTrack, 1000);
+    b.run(10);
+    b.exact = false;
+    scaled = expected_bias(b.bias_value, b.biased.model.cal_ampl());
+    tokens = b.early_tokens[kSeqTiming] + b.early_tokens[kSeqFfe];
+    want = toward ? static_cast<int64_t>(tokens) * scaled : 0;
+    check(frozen && restarted && reached && b.errors == 0 && b.early_tokens[kSeqTiming] > 0 &&
+              b.early_tokens[kSeqFfe] > 0 && on_side() && b.early_change == want,
+          (toward ? "bias after a restart" : "no bias after a restart") + name,
+          b.first_error + " " + std::to_string(tokens) + " tokens, difference " +
+              std::to_string(b.early_change) + ", expected " + std::to_string(want) +
+              ", codes " + std::to_string(b.early_code_low) + " to " +
+              std::to_string(b.early_code_high));
+    check(b.biased.model.loops_exact() && b.biased.model.timing().rails() == 0,
+          "bias bench exact and off the rails after a restart" + name);
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -1732,6 +1920,8 @@ int main() {
   test_sequencer_calibration_end();
   test_sequencer_bias(false);
   test_sequencer_bias(true);
+  test_sequencer_bias_toward_mid(false);
+  test_sequencer_bias_toward_mid(true);
   test_calibration_cycles(false);
   test_calibration_cycles(true);
   test_los_write_cycle();
