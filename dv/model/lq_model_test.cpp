@@ -1577,6 +1577,25 @@ struct BiasBench {
   }
 
   // Cycle of the port word that completes count words from cycle first on
+  // Both models out of reset with signal, short steps, and slow gains that
+  // keep the phase off the rails, where the integral can hold
+  void prepare(uint32_t seed, uint32_t timing_length, uint32_t ffe_length) {
+    std::mt19937 rng(seed);
+    std::mt19937 rng_plain = rng;
+    biased.reset();
+    plain.reset();
+    biased.los_off(rng);
+    plain.los_off(rng_plain);
+    write(kRegCalWords, 2);
+    write(kRegCalShift, 14);
+    write(kRegSeqLen0, 20);
+    write(kRegSeqLen0 + 4, timing_length);
+    write(kRegSeqLen0 + 8, ffe_length);
+    if (dfe) write(kRegSeqLen0 + 12, 4);
+    write(kRegTimingGain, 0xFFFF);
+    write(kRegTimingBias, static_cast<uint32_t>(bias_value) & 0xFFF, 0);
+  }
+
   uint64_t word_at(uint64_t first, uint32_t count) const {
     for (uint64_t t : words)
       if (t >= first && --count == 0) return t;
@@ -1587,22 +1606,8 @@ struct BiasBench {
 void test_sequencer_bias(bool dfe) {
   const std::string tag = dfe ? " dfe" : " ffe";
   BiasBench b(dfe, dfe ? 53 : 51);
-  std::mt19937 rng(dfe ? 55 : 54);
-  std::mt19937 rng_plain = rng;
-  b.biased.reset();
-  b.plain.reset();
-  b.biased.los_off(rng);
-  b.plain.los_off(rng_plain);
-  b.write(kRegCalWords, 2);
-  b.write(kRegCalShift, 14);
-  b.write(kRegSeqLen0, 20);
-  b.write(kRegSeqLen0 + 4, 3);
-  if (dfe) b.write(kRegSeqLen0 + 12, 4);
   // Three words before the bias in both variants
-  b.write(kRegSeqLen0 + 8, dfe ? 31 : 7);
-  // Slow gains keep the phase off the rails, where the integral can hold
-  b.write(kRegTimingGain, 0xFFFF);
-  b.write(kRegTimingBias, static_cast<uint32_t>(b.bias_value) & 0xFFF, 0);
+  b.prepare(dfe ? 55 : 54, 3, dfe ? 31 : 7);
 
   // Software mode, with timing recovery running
   b.write(kRegAdaptCtrl, kAdaptRun | kAdaptLevel);
@@ -1696,22 +1701,9 @@ void test_sequencer_bias_toward_mid(bool dfe) {
   for (int code : {40, 90, kPhaseMid}) {
     const std::string name = " at code " + std::to_string(code) + tag;
     BiasBench b(dfe, (dfe ? 71 : 70) + code);
-    std::mt19937 rng(dfe ? 59 : 58);
-    std::mt19937 rng_plain = rng;
-    b.biased.reset();
-    b.plain.reset();
-    b.biased.los_off(rng);
-    b.plain.los_off(rng_plain);
+    b.prepare(dfe ? 59 : 58, 24, 64);
     // Equal samples give a detector sum of 0, so the code stays at 64 unless a bias acts
     if (code == kPhaseMid) b.sample = 40;
-    b.write(kRegCalWords, 2);
-    b.write(kRegCalShift, 14);
-    b.write(kRegSeqLen0, 20);
-    b.write(kRegSeqLen0 + 4, 24);
-    b.write(kRegSeqLen0 + 8, 64);
-    if (dfe) b.write(kRegSeqLen0 + 12, 4);
-    b.write(kRegTimingGain, 0xFFFF);
-    b.write(kRegTimingBias, static_cast<uint32_t>(b.bias_value) & 0xFFF, 0);
 
     // Code written in IDLE, where timing does not run
     b.write(kRegSeqCtrl, kSeqEnable);
