@@ -1596,6 +1596,16 @@ struct BiasBench {
     write(kRegTimingBias, static_cast<uint32_t>(bias_value) & 0xFFF, 0);
   }
 
+  // A short loss of signal: true when the sequencer restarts at TIMING
+  bool lose_signal(bool& frozen) {
+    write(kRegLosOn, 1000000);
+    write(kRegLosOn, 0);
+    for (int i = 0; i < 100 && !biased.model.sequencer().frozen(); ++i) cycle();
+    frozen = biased.model.sequencer().frozen();
+    for (int i = 0; i < 100 && biased.model.sequencer().frozen(); ++i) cycle();
+    return biased.model.sequencer().step() == kSeqTiming;
+  }
+
   uint64_t word_at(uint64_t first, uint32_t count) const {
     for (uint64_t t : words)
       if (t >= first && --count == 0) return t;
@@ -1641,12 +1651,8 @@ void test_sequencer_bias(bool dfe) {
 
   // Loss of signal from TRACK restarts at TIMING with a new count
   b.clear();
-  b.write(kRegLosOn, 1000000);
-  b.write(kRegLosOn, 0);
-  for (int i = 0; i < 100 && !b.biased.model.sequencer().frozen(); ++i) b.cycle();
-  const bool frozen = b.biased.model.sequencer().frozen();
-  for (int i = 0; i < 100 && b.biased.model.sequencer().frozen(); ++i) b.cycle();
-  const bool restarted = b.biased.model.sequencer().step() == kSeqTiming;
+  bool frozen = false;
+  const bool restarted = b.lose_signal(frozen);
   const int track_cycles = b.cycles[kSeqTrack];
   reached = b.run_to(kSeqTrack);
   const uint64_t restart_entry = b.ffe_entry;
@@ -1746,12 +1752,8 @@ void test_sequencer_bias_toward_mid(bool dfe) {
 
     // Loss of signal restarts at TIMING with the code where it was
     if (code == kPhaseMid) continue;
-    b.write(kRegLosOn, 1000000);
-    b.write(kRegLosOn, 0);
-    for (int i = 0; i < 100 && !b.biased.model.sequencer().frozen(); ++i) b.cycle();
-    const bool frozen = b.biased.model.sequencer().frozen();
-    for (int i = 0; i < 100 && b.biased.model.sequencer().frozen(); ++i) b.cycle();
-    const bool restarted = b.biased.model.sequencer().step() == kSeqTiming;
+    bool frozen = false;
+    const bool restarted = b.lose_signal(frozen);
     b.clear();
     b.exact = true;
     reached = b.run_to(kSeqTrack, 1000);
