@@ -345,6 +345,7 @@ bind lq_seq lq_seq_sva #(
     .cfg_adapt_ffe   (cfg_adapt_ffe),
     .cfg_adapt_h1    (cfg_adapt_h1),
     .ctl_en_ffe      (ctl_en_ffe),
+    .ctl_bias_en     (ctl_bias_en),
     .ing_valid_i1    (ing_valid_i1),
     .cfg_len_offset  (cfg_len_offset),
     .cfg_len_timing  (cfg_len_timing),

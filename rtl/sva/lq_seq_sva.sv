@@ -26,6 +26,7 @@ module lq_seq_sva #(
     input logic        cfg_adapt_ffe,
     input logic        cfg_adapt_h1,
     input logic        ctl_en_ffe,
+    input logic        ctl_bias_en,
     input logic        ing_valid_i1,
     input logic [23:0] cfg_len_offset,
     input logic [23:0] cfg_len_timing,
@@ -38,6 +39,7 @@ module lq_seq_sva #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [2:0] AFTER_FFE = (DFE != 0) ? LQ_SEQ_DFE : LQ_SEQ_TRACK;
+  localparam int BIAS_LOG = (DFE != 0) ? 3 : 1;
 
   // Checks start with the first reset, so the random state before it is
   // never judged.
@@ -146,6 +148,36 @@ module lq_seq_sva #(
   a_dfe_done_unused :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) DFE != 0 || !seq_done[3])
   else $error("DFE DONE bit set in the FFE-only variant");
+
+  // ---------------------------------------------------------------------------
+  // Timing bias enable
+  // ---------------------------------------------------------------------------
+  // Reference count of the FFE step: a word at I1 counts in a cycle without
+  // los or freeze, and every other step starts it again from 0
+  logic [23:0] ffe_words;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ffe_words <= '0;
+    end else if (seq_step != LQ_SEQ_FFE) begin
+      ffe_words <= '0;
+    end else if (ing_valid_i1 && !ing_los && !seq_frozen && ffe_words != '1) begin
+      ffe_words <= ffe_words + 1'b1;
+    end
+  end
+
+  a_bias_software :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !cfg_seq_en |-> ctl_bias_en)
+  else $error("timing bias held off in software mode");
+
+  a_bias_steps :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) cfg_seq_en |->
+      ctl_bias_en == (seq_step == LQ_SEQ_DFE || seq_step == LQ_SEQ_TRACK ||
+      (seq_step == LQ_SEQ_FFE && ffe_words >= (cfg_len_ffe >> BIAS_LOG))))
+  else
+    $error(
+        "timing bias enable %0d in step %0d after %0d FFE words", ctl_bias_en, seq_step, ffe_words
+    );
 
   a_done_event :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_done_event |->
