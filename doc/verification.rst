@@ -161,6 +161,16 @@ with extreme coefficients, so that both the sum and z saturate, random gate
 patterns and a check that gated operands do not toggle. The DFE testbench adds
 a decision flip in the last lane that changes the carry on every word.
 
+The reset synchronizer ``lq_reset_sync``, which the three Lorca blocks share,
+has a testbench of its own (``dv/unit/reset``, ``make reset_unit``). It finds
+the flip-flops of the synchronizer through VPI and lets every subset of them
+take the release of ``rst_n`` one edge late, with ``rst_n`` rising at three
+points of the clock period and the software reset bit in three states. Both
+outputs must rise on the same edge, the second after the release or one edge
+later. It also checks the assertion of both outputs with ``rst_n`` at any
+time, the software reset timing of section 4 of the interface, and a random
+run of 200,000 cycles against a reference of those rules.
+
 5.2 Proofs
 ----------
 
@@ -249,8 +259,16 @@ length or 1 if the length is 0. The term 2C + 2 covers a software run still
 busy at the start and the run of the step itself. A cover shows a run that
 has not reached TRACK after B - 1 cycles, so the bound is exact.
 
-The APB proof (``dv/formal/apb``) builds the two reset synchronizers as in
-the core and joins them with ``lq_regs``, ``lq_regs_adapt`` and
+The bias tasks prove by PDR, in each variant, that the timing bias enable
+of the sequencer is 1 in software mode, in DFE and in TRACK, 0 in IDLE,
+OFFSET and TIMING, and in the FFE step equal to a reference word count of
+the step compared with ``SEQ_LEN_FFE`` shifted right by 1 (``lq_eq_ffe``) or
+3 (``lq_eq_dfe``). Step lengths up to 7 words (31 in ``lq_eq_dfe``) are held,
+with any stream, loss of signal and restart. A cover task reaches the start
+of the bias part-way through the longest FFE step.
+
+The APB proof (``dv/formal/apb``) builds the reset synchronizer as in the
+core and joins it with ``lq_regs``, ``lq_regs_adapt`` and
 ``lq_regs_mon`` at 20 lanes in both variants. An APB3 master holds every
 access phase until ``pready``, and read data and datapath state are free.
 The task proves the following:
@@ -294,6 +312,8 @@ Freeze and restart step             ``seq`` restart     ``a_frozen_by_los``,    
                                                         ``a_los_holds_step``
 TRACK within the bound              ``seq`` bound       ``a_step_ends_when_due``,        yes        yes
                                                         ``a_step_ends_only_when_due``
+Timing bias enable                  ``seq`` bias        ``a_bias_software``,             yes        yes
+                                                        ``a_bias_steps``
 ``pready`` against ``rst_n``        ``apb``             ``a_ready_after_release``,       yes        yes
                                                         ``a_access_one_cycle``
 Nothing accepted in reset           ``apb``             ``a_nothing_in_reset``           yes        yes
@@ -654,9 +674,9 @@ table.
 =============  =====================  =====================  ============
 Variant        Lines                  Branches               Cover points
 =============  =====================  =====================  ============
-``lq_eq_ffe``  99.9 % (1071 of 1072)  98.9 % (557 of 563)    40 of 40
-``lq_eq_dfe``  99.9 % (1181 of 1182)  99.0 % (595 of 601)    41 of 41
-both merged    99.9 % (1224 of 1225)  99.0 % (618 of 624)    41 of 41
+``lq_eq_ffe``  99.9 % (1077 of 1078)  98.9 % (561 of 567)    40 of 40
+``lq_eq_dfe``  99.9 % (1190 of 1191)  99.0 % (599 of 605)    41 of 41
+both merged    99.9 % (1233 of 1234)  99.0 % (622 of 628)    41 of 41
 =============  =====================  =====================  ============
 
 The lines and branches left are the top values of ``SAT_COUNT``, of the
@@ -677,9 +697,8 @@ fault applied, at every lane count of its row (``make mut_equiv``). The
 partitions of the proof are cut at the matched registers, so the proof holds
 from every register state. ``make mutants`` runs that proof for such a
 survivor and counts it as passed only when the proof passes. The following
-table gives the result of the last run of each row. The 12 rows of
-``lq_dfe.v`` and ``lq_coef.v`` ran on version 1.1, and the others on the RTL
-before the h1 offsets moved into the coefficient set.
+table gives the result of the last run of each row, all on the current
+RTL.
 
 ==========================================  ======  ======  ========  =================
 Catching test                               Faults  Killed  Waived    Proved equivalent
