@@ -8,11 +8,17 @@
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported only faults
 they could show. Findings R1 to R11 come from that review. A second review of
-the plan, made in the same way, gave cases S1 to S4. The following table gives
-each failing case, its severity, the fix and the test or run that covers it.
-Each fix names the section of this datasheet that now holds it. The tests
-named are those of `Verification <verification.rst>`__, section 6 Tests,
-unless another section is given.
+the plan, made in the same way, gave cases S1 to S4. A review of the timing
+bias start, the single reset synchronizer and the 3011 ps clock constraint,
+made in the same way, gave cases B1 to B4. Its other cases did not fail, among
+them ``SEQ_LEN_FFE`` written above and below the count of the FFE step,
+``SEQ_CTRL.EN`` written 0 and 1 during bring-up, a held code written on either
+side of 64, ``TIMING_BIAS`` of the other sign, the code crossing 64, loss of
+signal after the start point, ``HOLD``, the entry to TRACK and both resets in
+mid-operation. The following table gives each failing case, its severity, the
+fix and the test or run that covers it. Each fix names the section of this
+datasheet that now holds it. The tests named are those of `Verification
+<verification.rst>`__, section 6 Tests, unless another section is given.
 
 .. list-table::
    :header-rows: 1
@@ -166,6 +172,47 @@ unless another section is given.
        stay at 0 (`Verification <verification.rst>`__, section 5 Unit
        testbenches and proof), and the toggle measurement, ``make toggles``
        (`Results <results.rst>`__, section 5 Register toggles).
+   * - B1
+     - medium
+     - Section 8.1 of the interface gave the toward-64 rule for the earlier
+       steps only, so the FFE step below its start count had two readings.
+       In ``lq_eq_ffe`` with ``SEQ_LEN_FFE`` 8192, a token of the FFE step at
+       word count 1,000 with ``phase_code`` 58, ``TIMING_BIAS`` 60 and
+       ``CAL_AMPL.AMPL`` 128 takes B_e = 0 by one reading and 60 by the
+       other, which Design, section 4.6, and the model follow, and
+       ``TIMING_INTEG`` then differs by 60.
+     - The rule names the FFE step below the start count (Interface, section
+       8.1 Detector).
+     - Model self-check of the bias before the start point on either side of
+       code 64 and at 64, and the comparison of ``phase_code`` with the model
+       in every cycle of ``seq_bringup_*`` and ``timing_pulse_*``.
+   * - B2
+     - low
+     - Section 4 of the interface released ``rst_n`` at the second rising
+       edge without exception. When ``rst_n`` rises within the recovery time
+       of the first flip-flop, that flip-flop can take it one edge late, and
+       both resets then release at the third edge, as the synchronizer is
+       built to do.
+     - The later edge is stated, with both parts still released together
+       (Interface, section 4 Resets).
+     - Unit testbench of the reset synchronizer (Verification, section 5.1
+       Unit testbenches).
+   * - B3
+     - low
+     - Design, section 7 Implementation, states that no logic drives a clear
+       pin, while Known issues, section 3, states that each output of
+       ``lq_reset_sync`` reaches the clear pins from a flip-flop through one
+       inverter.
+     - Open. The sentence of the design document is to name the inverter.
+     - None needed.
+   * - B4
+     - medium
+     - Results, section 7, gives the clock as 3012 ps and the layout figures
+       of the RTL with two reset synchronizers, while the block is now
+       constrained to 3011 ps and has one synchronizer.
+     - Open. The results document is to give the constraint and the figures
+       of a layout run on the current RTL.
+     - ``make pnr``.
 
 2. Review of adaptation, timing recovery, monitor and sequencer
 ===============================================================

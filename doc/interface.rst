@@ -170,8 +170,9 @@ sequencer
 
 ``rst_n`` asserts asynchronously and is released through a two-flop
 synchronizer, so the block leaves reset at the second rising edge of
-``clk`` after ``rst_n`` rises. The register file and the datapath leave reset
-on the same edge.
+``clk`` after ``rst_n`` rises. If ``rst_n`` rises too close to an edge for
+the first flip-flop to take it, the release can come one edge later. In
+either case the register file and the datapath leave reset on the same edge.
 
 Writing 1 to ``CTRL.DP_RESET`` in cycle c places the datapath in reset from
 cycle c + 1. Writing 0 in cycle c releases it at the end of cycle c + 2, so
@@ -735,18 +736,18 @@ the swing.
 With ``SEQ_CTRL.EN`` at 0 the bias acts in every cycle. With ``SEQ_CTRL.EN``
 at 1 it acts in the DFE and TRACK steps, and in a cycle of the FFE step in
 which the word count of the step (section 10.1) is at least floor(L / 2) in
-``lq_eq_ffe`` and floor(L / 8) in ``lq_eq_dfe``, where L is ``SEQ_LEN_FFE``
-as held in that cycle. A word on the port in cycle t is counted in cycle
-t + 1 and takes part in this comparison from cycle t + 2 on. In the earlier
-steps, also after a restart on loss of signal, the bias acts only in a cycle
-in which it points toward code 64: B > 0 with ``phase_code`` below 64, or
-B < 0 with ``phase_code`` above 64, with ``phase_code`` as held in cycle
-t + D + 1. The detector is decision directed and pulls in only a few codes
-while the eye is still unequalized, and a bias that points away from the cold
-code can then carry the loop past that range to a rail. The equalizer first
-opens the eye at the unbiased lock point, sooner in ``lq_eq_dfe`` because h1
-adapts from the start of the FFE step, and the bias then moves the lock
-point by its one to two codes.
+``lq_eq_ffe`` and floor(L / 8) in ``lq_eq_dfe``, where L is ``SEQ_LEN_FFE`` as
+held in that cycle. A word on the port in cycle t is counted in cycle t + 1
+and takes part in this comparison from cycle t + 2 on. In the earlier steps
+and in the FFE step below that count, also after a restart on loss of signal,
+the bias acts only in a cycle in which it points toward code 64: B > 0 with
+``phase_code`` below 64, or B < 0 with ``phase_code`` above 64, with
+``phase_code`` as held in cycle t + D + 1. The detector is decision directed
+and pulls in only a few codes while the eye is still unequalized, and a bias
+that points away from the cold code can then carry the loop past that range to
+a rail. The equalizer first opens the eye at the unbiased lock point, sooner
+in ``lq_eq_dfe`` because h1 adapts from the start of the FFE step, and the
+bias then moves the lock point by its one to two codes.
 
 With B at 0 the lock point is where the first pre-cursor and post-cursor of
 the channel are equal, which no FFE or DFE tap changes, so the loop does not
