@@ -397,5 +397,6 @@ synchronizer, which gives the reset of the register file and that of the
 datapath. A single first flip-flop decides the release edge for both, so the
 two parts leave reset on the same edge whatever the timing of ``rst_n``.
 ``CTRL.DP_RESET`` enters the datapath reset as data, so every asynchronous
-clear in the block comes from ``rst_n`` through the synchronizer and no logic
-drives a clear pin.
+clear in the block comes from ``rst_n`` through the synchronizer, whose
+outputs reach the clear pins through one inverter, and no other logic drives
+a clear pin.

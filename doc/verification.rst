@@ -133,9 +133,11 @@ Checker                 Bound to            Checks
                                             tracking cadence, pinned main tap,
                                             commit spacing, no commit while halted
 ``lq_timing_sva``       ``lq_timing``       code steps within ``PHASE_STEP``, no
-                                            wrap, held while halted, sticky rails
+                                            wrap, held while halted, sticky rails,
+                                            detector bias while it acts
 ``lq_seq_sva``          ``lq_seq``          legal step changes, freeze only after
-                                            ``los``, ``DONE`` bits only on completion
+                                            ``los``, ``DONE`` bits only on completion,
+                                            timing bias enable
 ``lq_monitor_sva``      ``lq_monitor``      lane returns with its word, window
                                             limits, copies only at a window end,
                                             independent PRBS count and lock
