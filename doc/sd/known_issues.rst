@@ -8,13 +8,12 @@
 The block is laid out at 32 lanes only, so the timing figure at 320 lanes
 is the synthesis estimate at the slow corner (`Results <results.rst>`__,
 section 3). ``make pnr``, ``make sd_detect`` and ``make synth`` run outside
-the per-landing checks. For version 1.0 ``make pnr`` was run with
-``PNR_TOPS=lq_sd``, so the equalizer layouts of the same target were not run
-with it.
+the per-landing checks. The layout figures come from ``make pnr
+PNR_TOPS=lq_sd``, which lays out this block alone.
 
 The netlist test runs one test (``stream_random``) on one seed, without the
-bound checkers. The first equivalence step cuts the design at the two reset
-synchronizers and takes their outputs as inputs free of pulses. Each output
+bound checkers. The first equivalence step cuts the design at the reset
+synchronizer and takes its two outputs as inputs free of pulses. Each output
 comes from a flip-flop through one inverter in ``lq_reset_sync``, which no
 tool checks. The synchronizer is proved on its own, register by register,
 and recovery and removal at the clear pins are timed by the layout's
@@ -36,9 +35,9 @@ with and without            0.10 with precoding at the lowest noise searched), s
 precoding                   the detection targets have no operating point on this
                             stimulus. At 106.25 GBd the chirp and dispersion of
                             the 2 km setting put a near-null in the channel
-                            response at about 42 GHz, and the 15-tap FFE leaves
-                            an error of about 10 LSB RMS without noise. The
-                            block's error rate is within 2 % of the serial
+                            response, and the 15-tap FFE leaves a large error
+                            ahead of the detector even without noise. The
+                            block's error rate is at most 2.1 % above the serial
                             detector's there (`Results <results.rst>`__).
 ==========================  ======================================================
 
@@ -48,8 +47,8 @@ precoding                   the detection targets have no operating point on thi
 The following weaknesses were found by reasoning, review or the tests and
 are left as they are.
 
-* The synthesized block has about 1.5 million cells at 320 lanes, above the
-  plan's estimate of 0.8 to 1.1 million. The level-1 sums of the span tree
+* The synthesized block has about 1.5 million cells at 320 lanes (``make
+  synth``), above the plan's estimate of 0.8 to 1.1 million. The level-1 sums of the span tree
   and the 5,120 branch-metric squares take about 40 % of the gates.
 * The accumulators are seen by the tests only through their top 8 bits
   (``SHADOW_REFi``), so the lower bits are compared with the model only by

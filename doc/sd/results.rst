@@ -38,9 +38,7 @@ references settle within one LSB of the grid, so its ratio of 1.147 comes
 from the windowed decision itself.
 
 The following table gives the ratios at 320 lanes, measured by ``make
-sd_detect`` on the version 1.0 RTL. Every error rate is the same as on the
-RTL before the PRBS checker fix and the rewrite of the pick function and the
-monitor's sum tree.
+sd_detect``.
 
 =========  =======  ========  =========  ======  =========  ======
 Stimulus   Precode  Serial    Frozen     Ratio   Adaptive   Ratio
@@ -64,37 +62,36 @@ operating point meets both targets at 320 lanes too.
 2. Latency and throughput
 =========================
 
-``sd4_latency`` (``make sd_tb_test``) measures 10 cycles from the input port
-to the decision port at 320 and at 32 lanes, and 11 cycles counting the cycle
-in which the last half-block of a word waits for the next word, against the
-limit of 12. A word is accepted in every cycle, and every output word is
-compared with the model on continuous and gapped streams.
+``sd4_latency`` measures 10 cycles from the input port to the decision port
+at 32 lanes (``make sd_tb_test``) and at 320 lanes (``make test-full``), and
+11 cycles counting the cycle in which the last half-block of a word waits for
+the next word, against the limit of 12. A word is accepted in every cycle,
+and every output word is compared with the model on continuous and gapped
+streams.
 
 3. Synthesis
 ============
 
 ``make synth SYNTH_TOPS=lq_sd`` synthesizes the block at 320 lanes with the
-ASAP7 RVT slow-corner libraries and a clock of 3.012 ns. The results on the
-version 1.0 RTL are given in the following table.
+ASAP7 RVT slow-corner libraries and a clock of 3.011 ns. The results are
+given in the following table.
 
 =======================  ====================================================
 Quantity                 Value
 =======================  ====================================================
-Cells                    1,497,175
+Cells                    1,503,680
 Flip-flops               134,824
-Cell area                191,784 um2
-Setup slack              +91 ps (estimate with wires, clock tree and port
+Cell area                192,125 um2
+Setup slack              +65 ps (estimate with wires, clock tree and port
                          buffers)
-Worst path               ``paddr`` to ``prdata``, the register read between
-                         the port delays
+Worst path               the PRBS checker's ``EN`` flag at the output of its
+                         error count stage to the saturating 64-bit count
 =======================  ====================================================
 
 The span tree's level-1 sums take about 21 % of the gates and the 5,120
-branch-metric squares about 18 %, by the synthesis tool's own count. Against
-the RTL before the PRBS checker fix and the rewrite of the pick function and
-the monitor's sum tree, the block has 2,552 fewer cells and the same
-flip-flops. The full-size block is not laid out, so its slack remains an
-estimate (`Known issues <known_issues.rst>`__).
+branch-metric squares about 18 %, by the synthesis tool's own count. The
+full-size block is not laid out, so its slack remains an estimate (`Known
+issues <known_issues.rst>`__).
 
 4. Layout at 32 lanes
 =====================
@@ -106,41 +103,41 @@ are those of the equalizer (``syn/pnr/config.mk``), with the block's own size
 and constraints (``syn/lq_sd.sdc``). The netlist is synthesized for the ASAP7
 RVT cells at the slow corner and taken through the OpenROAD flow scripts to
 a routed and filled layout. The core is filled to 50 %, and the die is a
-square of 210.8 um.
+square of 210.9 um.
 
 4.1 Constraints
 ---------------
 
-The clock is 3012 ps (332.03 MHz), with an uncertainty of 60 ps for setup and
-20 ps for hold. Every input but ``clk`` and every output has a maximum delay
-of 753 ps (a quarter of the period) and a minimum delay of 20 ps. ``rst_n`` is
-not timed at the port, because it is released through the two reset
-synchronizers, whose outputs are timed for recovery and removal. This false
-path is the only timing exception. Timing is signed off after extraction at
-the slow (WC, ASAP7 SS libraries) and the fast corner (BC, ASAP7 FF
-libraries).
+The clock is 3011 ps, the 3011.76 ps period of 332.03125 MHz taken down to
+whole picoseconds, with an uncertainty of 60 ps for setup and 20 ps for hold.
+Every input but ``clk`` and every output has a maximum delay of 752.75 ps (a
+quarter of the period) and a minimum delay of 20 ps. ``rst_n`` is not timed
+at the port, because it is released through the reset synchronizer, whose
+two outputs are timed for recovery and removal. This false path is the only
+timing exception. Timing is signed off after extraction at the slow (WC,
+ASAP7 SS libraries) and the fast corner (BC, ASAP7 FF libraries).
 
 4.2 Results
 -----------
 
 A layout passes when every net is routed, the router reports no DRC
 violation and no setup or hold slack is negative at either corner. The
-following table gives the results of ``make pnr PNR_TOPS=lq_sd`` on the
-version 1.0 RTL. Slacks are in ps. Cells are logic cells without fill and tap
-cells, and the cells and registers after synthesis leave out the two reset
-synchronizers, which are synthesized alone.
+following table gives the results of ``make pnr PNR_TOPS=lq_sd``, which two
+runs on the same RTL gave alike. Slacks are in ps. Cells are logic cells
+without fill and tap cells, and the cells and registers after synthesis leave
+out the reset synchronizer, which is synthesized alone.
 
 =========================  ================
 Figure                     ``lq_sd``, 32
 =========================  ================
-Cells after synthesis      162,349
+Cells after synthesis      162,608
 Registers                  16,986
-Cells after routing        180,798
-Cell area (um2)            22,812.0
-Setup slack, WC            217.3
-Hold slack, WC             39.1
-Setup slack, BC            850.2
-Hold slack, BC             8.9
+Cells after routing        181,227
+Cell area (um2)            22,852.5
+Setup slack, WC            462.2
+Hold slack, WC             46.3
+Setup slack, BC            976.5
+Hold slack, BC             9.5
 Router DRC violations      0
 Unrouted nets              0
 Synchronizer alone         proved
@@ -150,28 +147,28 @@ Netlist reset from X       pass
 Netlist test               pass
 =========================  ================
 
-The latest path at WC runs from ``paddr`` to ``prdata``, the register read
-between the two port delays, as in the 320-lane synthesis. The tightest hold
-paths run between neighbouring stages of the adaptation's delay line, which
-carries the samples and step of each update word. Timing closed without a
-change to the RTL.
+The latest path at WC runs from ``pwdata`` to the reference accumulators of
+the adaptation, a write of a shadow reference behind the input delay. The
+tightest hold paths at WC run between neighbouring stages of the
+adaptation's delay line, which carries the samples and references of each
+update word, and at BC from the survivors of the last tree level into the
+decision unit's carry.
 
 The routed netlist is checked against the RTL in the two steps of the
 equalizer's flow, both with the equivalence tool's rule against pulses on
-clock and clear nets (`Verification <verification.rst>`__, section 8). The
-first step, the synthesized netlist against the RTL with both cut at the two
-reset synchronizers, took 155 s to 400 s, by the machine's load, and 3.7
-GB with five threads. The synchronizer alone took 2 s to 4 s, and the routed
-against the synthesized netlist 10 s to 30 s. The netlist test is ``stream_random`` of the
+clock and clear nets (`Verification <verification.rst>`__, section 8). In
+the second run the first step, the synthesized netlist against the RTL with
+both cut at the reset synchronizer, took 43 s and 3.2 GB with three threads.
+The synchronizer alone took under 1 s, and the routed against the
+synthesized netlist 3 s. The netlist test is ``stream_random`` of the
 top-level harness in the ``sd32`` configuration, run on the synthesized
-netlist against the model. Three runs of ``make pnr PNR_TOPS=lq_sd`` on the
-same RTL gave the same figures.
+netlist against the model.
 
 5. Checks
 =========
 
-The per-landing checks gave the results in the following table on the
-current RTL.
+The checks gave the results in the following table. Every target but ``make
+test-full`` is part of the per-landing checks.
 
 =====================================  ====================  =================================
 Check                                  Target                Result
@@ -182,6 +179,7 @@ Elaboration, 320 and 32 lanes          ``make elab``         no latch, loop, und
 Model self-check                       ``make test``         632 passed, 0 failed
 Span tree bench, 32 and 8 lanes        ``make test``         16 passed, 0 failed
 Serial detector check                  ``make test``         10 passed, 0 failed
+Reset synchronizer bench               ``make test``         28 passed, 0 failed
 Top-level tests, seeds 1 and 2         ``make test``         326 passed, 0 failed (54 or 55 per
                                                              seed at 40, 32 and 8 lanes)
 Top-level tests at 320 lanes           ``make test-full``    10 passed, 0 failed (5 per seed)

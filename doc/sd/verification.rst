@@ -119,7 +119,7 @@ half-block, the error power of each rotation and a PRBS31 reference checker in
 which each inverted bit counts three times. ``make test-alt`` runs the sd8 and
 sd32 tests in the second simulator.
 
-A further 29 tests (``probe_*``, in ``lq_sd_tests_probe.cpp``) were written
+A further 28 tests (``probe_*``, in ``lq_sd_tests_probe.cpp``) were written
 from this document set and the ports of the top alone, without the RTL. They
 place register writes and reads cycle by cycle around the point where each
 takes effect (``PRECODE``, ``ADAPT``, ``COMMIT_INTVL``, ``ERR_WINDOW``,
@@ -127,19 +127,24 @@ commits and reads), run both resets against words in flight and accesses at
 their edges, drive metrics near the top of their widths, sweep the PRBS lock
 threshold and ``PRBS_CTRL.EN`` around words in flight, and mix every kind of
 control at random under traffic (``probe_storm``). Their expected values come
-from the model and from the interface text. Two of them found that the PRBS
-checker restarted its run when a word that left the port with ``EN`` at 0
-reached it, which the interface does not allow (`Interface
-<interface.rst>`__, section 7.2), and the checker was corrected.
+from the model and from the interface text.
 
-4. Unit bench and proofs
-========================
+4. Unit benches and proofs
+==========================
 
 The span tree has a bench of its own (``make sd_tree_unit``) that compares
 every half-block matrix, metrics and survivors, with an independent C++
 min-plus reference in the specified bracketing, at LANES 32 with BLOCK 32 and
 at LANES 8 with BLOCK 4, on random, tie-rich, all-equal and full-scale
 metrics with valid gaps.
+
+The reset synchronizer ``lq_reset_sync``, shared with the other Lorca blocks,
+has a bench of its own (``make reset_unit``, part of ``make test``). It makes
+every subset of the synchronizer's flip-flops take the release of the pin
+reset one edge late and checks that ``rst_n`` and ``soft_rst_n`` still rise on
+the same edge. It also checks that the pin reset asserts both outputs at
+once, the timing of software reset pulses, and a random run of both resets
+against a reference of that timing.
 
 ``make sd_formal`` runs the proofs with SymbiYosys at LANES 8, BLOCK 4. The
 tasks are listed in the following table.
@@ -186,10 +191,10 @@ taking the lowest predecessor on ties. It flags one least-cost path when
 every position has exactly one state through which the least cost is
 reached. The decided cost is the forward metric into the first decided
 state, plus the decided steps and the backward metric out of the last one.
-Asserted as one equality of two networks of minimums, the claim did
-not finish within 10 minutes with yices, bitwuzla, boolector, btormc or abc
-pdr, so the harness asserts bounds that each follow a single path, one group
-per cycle, and the solver keeps each proved group as a fact. The groups are
+Asserted as one equality of two networks of minimums, the claim is not
+proved in practical time by yices, bitwuzla, boolector, btormc or abc pdr,
+so the harness asserts bounds that each follow a single path, one group per
+cycle, and the solver keeps each proved group as a fact. The groups are
 listed in the following table.
 
 =====  =====================================================================
@@ -204,8 +209,8 @@ Cycle  Bounds on the checked word
 10     the claims, on the held values
 =====  =====================================================================
 
-With branch metrics of 2 bits the group of cycle 6 did not finish within 8
-minutes.
+With branch metrics of 2 bits the group of cycle 6 is not proved in
+practical time either.
 
 The bound checkers run in both simulators in every top-level test.
 ``lq_sd_datapath_sva`` checks valid and tag through the stages and that the
@@ -227,10 +232,11 @@ span tree bench for the tree and product rows, the size check of ``make
 lint`` and the top-level tests for the top's row, and the sd8, sd32 and sd40
 top-level tests for the others. The top-level tests run one configuration at
 a time in that order, on seed 1, and the first failing configuration kills
-the mutant, so a survivor has passed all three. The last run killed 28 rows. M45 and M58
-survive and are waived as equivalent in ``dv/mutants/waivers.tsv``: a
-cleared warm-up of all ones shifts every state by the same amount, and the
-default of the CONFIG read value is overwritten in every bit.
+the mutant, so a survivor has passed all three. The last run of ``make
+mutants`` killed 28 rows. M45 and M58 survive and are waived as equivalent in
+``dv/mutants/waivers.tsv``: a cleared warm-up of all ones shifts every state
+by the same amount, and the default of the CONFIG read value is overwritten
+in every bit.
 
 6. Coverage
 ===========
@@ -271,7 +277,7 @@ RTL to synthesized         equivalence tool, the synthesized netlist can replace
                            RTL reference from a reset of eight clocks (registers
                            free, RTL registers without reset in whatever power-up
                            state serves), guided by the synthesis stages, both cut
-                           at ``u_reset_sync`` and ``u_dp_reset_sync``
+                           at ``u_reset_sync``
 Synthesized to routed      equivalence tool, register by register
 Reset from X               ``syn/lq_sd_gate_reset_tb.v`` on the synthesized netlist in
                            the second simulator, every flop unknown at the start,
