@@ -166,7 +166,7 @@ the best codes, whose gain codes are of first order only.
 limits, and is part of continuous integration. It passed both runs, with
 36.79 dB against 36.80 dB (-0.01 dB) at 0.11 fs and 36.43 dB against
 36.76 dB (-0.33 dB) at 0.41 fs, after TRACK was entered at 2,637,344
-samples. It takes about one CPU minute after its build.
+samples.
 
 4. Tracking
 ===========
@@ -243,67 +243,54 @@ Engine reaches TRACK                        after 6,593,360     2^28 samples    
                                             samples
 Equalizer trims after its bring-up          all 0               all 0                     pass
 Block SNR                                   18.31 dB            serial 18.72 dB - 0.5 dB  pass
-Block SER                                   2.079e-4 (872)      2 x 1.025e-4 (430)        fail
+Block SER                                   2.017e-4 (846)      2 x 1.025e-4 (430)        pass
 Decisions against the datapath model        52,429 of 52,429    every word                pass
                                             words
 Engine in TRACK at the end                  yes                 TRACK                     pass
 ==========================================  ==================  ========================  ======
 
-The run misses the SER limit by 1.4 % (ratio 2.03), and the miss is listed
-as a known issue. The equalizer alone reaches about 18.55 dB and a ratio near
-1.3 on this channel. At the freeze the engine's offset codes lay up to 5
-codes and its gain codes up to 9 codes from the best codes, because a window
-of 128 words at 80 lanes holds only 640 samples of each sub-ADC, and that
-residual costs the equalizer about 0.25 dB. The ratio of two error counts of
-this size has a spread of about 6 %. Two further runs with engine step
-registers written ahead of the start, outside the target, gave a ratio of
-1.86 with ``STEP_ACQ`` O 7, G 6 and ``STEP_TRK`` O 9, G 8, and 2.00 with
-``STEP_TRK`` O 10, G 9, so the reset steps were kept. The run was not made
-at 160 lanes, where a window holds twice the samples.
+The block's error rate is 1.97 times the serial equalizer's, 1.6 % inside
+the limit, while a ratio of two error counts of this size has a spread of
+about 6 %. At the end of the run the engine's offset codes lay up to 5 codes
+and its gain codes up to 9 codes from the best codes, because a window of 128
+words at 80 lanes holds only 640 samples of each sub-ADC. The run was not
+made at 160 lanes, where a window holds twice the samples.
 
 7. Register reset values
 ========================
 
-The reset values of ``WINDOW`` (7) and ``PHASE_WINDOWS.SKEW`` (255) were
-chosen with an algorithm-level simulation of the engine in closed loop with
-the PHY model, which is not kept in the repository, and then run on the RTL.
-With a ``WINDOW`` of 10 and 96 skew windows the skew
-codes left the SKEW phase 2 to 4 codes from the best codes on most sub-ADCs,
+The reset values of ``WINDOW`` (7) and ``PHASE_WINDOWS.SKEW`` (255) are set
+for tracking within the 2^26 samples of the targets. In TRACK a window holds
+2^7 sampled words, one in every 64, and lasts 8,336 words (section 5), so
+about 40 tracking windows follow the entry of TRACK before 2^26 samples at
+160 lanes. With a ``WINDOW`` of 10 each tracking window would last eight
+times as long, and only a few would follow. The skew loop settles slowest,
 because the slow spatial modes of the skew error see a small part of the
-loop's signal, and with ``DECIMATE`` at 64 only about four tracking windows
-of 65,700 words followed before 2^26 samples. At 0.41 fs one skew code on
-one sub-ADC costs about 0.06 dB of SNDR. The shorter windows give about 40
-tracking windows before 2^26 samples, and 255 skew windows leave room for
-skews of 30 codes at half a code per window. The acquisition of section 3
-on the sine at 0.41 fs, run on the RTL at 160 lanes with ``WINDOW`` 10 and
-``PHASE_WINDOWS`` 0x0060_2010 written ahead of the start, gave -1.66, -0.96,
--1.17 and -0.94 dB for seeds 1 to 4, each a miss of the 0.5 dB limit. At
-32 lanes the same values passed, with -0.09 to -0.35 dB, because 2^26
-samples there hold about 30 tracking windows. The price is a tracking toggle
-ratio near 3.3 % instead of about 1.8 %, and more estimation noise on random
-traffic (section 6).
+loop's signal, and 255 skew windows leave room for skews of 30 codes at half
+a code per window. The shorter windows cost a higher tracking toggle ratio
+(section 5) and more estimation noise on random traffic (section 6).
 
 Note that the code hysteresis of tracking lets a skew code rest up to one
-code from its accumulator, which alone costs about 0.2 dB on average at
-0.41 fs. The 0.5 dB limit at that frequency therefore has a margin of one to
-four tenths of a dB at every register setting.
+code from its accumulator, which limits how close the tracked codes come to
+the best codes on the sine at 0.41 fs at any register setting.
 
 8. Synthesis
 ============
 
 ``make synth`` synthesizes ``lq_tic`` at LANES = 160 and SUBADCS = 16 for
-ASAP7 at the slow corner with ``syn/lq_tic.sdc`` (3,012 ps). The figures are
+ASAP7 at the slow corner with ``syn/lq_tic.sdc`` (3,011 ps). The figures are
 given in the following table. The slack is the synthesis estimate of the
 layout, because the block is not laid out.
 
 ==============================  =================================
 Figure                          Value
 ==============================  =================================
-Cells                           59,729
+Cells                           59,705
 Flip-flops                      11,235
-Area                            9,109 um2
-Clock                           met with 166 ps to spare
-Latest path                     sequencer phase to a loop slot
+Area                            9,108 um2
+Clock                           met with 21 ps to spare
+Latest path                     sequencer's first-cycle flag of a
+                                window to a skew loop slot
 ==============================  =================================
 
 The cell count is above the 40,000 cells up to which the whole block is laid

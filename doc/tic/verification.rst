@@ -29,8 +29,14 @@ tic160  160    16       ``make test-full`` (seeds 1 and 2)
 The statistics unit has a testbench of its own (``make tic_stats_unit``),
 which drives ``lq_tic_stats`` through its unit boundary and compares every
 snapshot and ``stat_snap`` with a direct C++ sum of the window's samples, in
-12 cases at 32 and 8 lanes (at 160 lanes under ``make test-full``). The PHY
-model, the theory check and the target runs are described in `Results
+12 cases at 32 and 8 lanes (at 160 lanes under ``make test-full``). The
+reset synchronizer ``lq_reset_sync``, shared with the other Lorca blocks, has
+a testbench of its own as well (``make reset_unit``, part of ``make test``).
+It makes every subset of the synchronizer's flip-flops take the release of the
+pin reset one edge late and checks that ``rst_n`` and ``soft_rst_n`` still
+rise on the same edge, and it checks assertion by the pin reset, the timing
+of software reset pulses and a random run of both resets. The PHY model, the
+theory check and the target runs are described in `Results
 <results.rst>`__.
 
 2. Tests
@@ -64,9 +70,10 @@ Resets and random   ``reset_soft_traffic`` and ``reset_hard_traffic`` (each
                     ``random_long``
 ==================  ===========================================================
 
-The last run gave 32 passed, 0 failed for each of tic8 and tic32 on seeds 1
-and 2 and for tic160 on seeds 1 and 2, with the bound checkers of section 3,
-and 32 of 32 on the second simulator for tic8 and tic32.
+``make test`` gave 32 passed, 0 failed for each of tic8 and tic32 on seeds 1
+and 2, and ``make test-full`` the same for tic160 on both seeds, with the
+bound checkers of section 3. On the second simulator tic8 and tic32 passed 32
+of 32 on seed 1 (``make test-alt``, part of ``make test``).
 
 3. Proofs and bound checkers
 ============================
@@ -118,9 +125,9 @@ following table.
 Each proof was checked once against a deliberate fault on a copy of the RTL
 (a full-scale flag missing, a common gain part off by one, a skew step of
 two, a settle count one word short), and each failed on it. ``loop_sums`` does
-not finish with free steps, whose shifts the solver cannot take apart within
-20 minutes at 4 sub-ADCs, so the steps are held at their reset values there,
-and free steps are checked by the bound checker in simulation only. The code
+not finish with free steps, whose shifts the solver cannot take apart in
+practical time at 4 sub-ADCs, so the steps are held at their reset values
+there, and free steps are checked by the bound checker in simulation only. The code
 step checker compares with registered copies of the previous cycle, because
 the same checks written with ``$past`` inside the per-sub-ADC generate scopes
 failed on legal code steps in Verilator at 32 lanes.
@@ -191,8 +198,8 @@ the codes (`Interface <interface.rst>`__, section 10). Its access cycle would
 have to follow the access cycle that clears ``RUN`` directly, and every APB
 transfer has a setup cycle, so the two requests cannot meet at the port.
 
-The figures of the last run of ``make tic_coverage`` are given in the
-following table. All 31 tests passed at both sizes in that run.
+The figures of ``make tic_coverage`` are given in the following table. All
+32 tests passed at both sizes in that run.
 
 =============  ====================  ====================  ============
 Size           Lines                 Branches              Cover points
@@ -227,8 +234,8 @@ pdr`` in SBY. The proof holds for every reachable state of the unit at the
 sizes given in the table, and ``make mutants`` counts such a survivor as
 passed only when its proof passes again.
 
-The last run of the Lorca-TIC rows, made by ``dv/mutants/run.sh`` on a table
-of those rows alone, gave the results in the following table.
+``make mutants`` gave the results in the following table for the Lorca-TIC
+rows.
 
 =======================================  ======  ======  ===========  ==========
 Catching test                            Faults  Killed  Proved       Waived
