@@ -36,7 +36,7 @@ set_output_delay -clock clk -min $port_min [all_outputs]
 # ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
-# rst_n asserts asynchronously and is released through the two reset
-# synchronizers, so the port itself is not timed. The synchronized resets
+# rst_n asserts asynchronously and is released through the reset
+# synchronizer, so the port itself is not timed. The synchronized resets
 # inside the block stay timed for recovery and removal.
 set_false_path -from [get_ports rst_n]
