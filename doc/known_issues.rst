@@ -5,53 +5,18 @@
 1. Checks not run
 =================
 
-Version 1.1 carries the rounded h1 offsets with the coefficient set from
-``lq_coef`` to the DFE. The checks of the following table did not run on
-that RTL, or ran only in part, and their figures in `Results
-<results.rst>`__ and the README come from the RTL named in the table. The
-160-lane builds were made one at a time on a shared machine, where the
-performance build of ``lq_eq_ffe`` took about 90 minutes, so the 160-lane
-build of ``lq_eq_dfe`` was stopped unfinished.
-
-==============================  =====================================================
-Check                           State on version 1.1
-==============================  =====================================================
-``make converge``, ``swing``,   ``lq_eq_ffe`` at 160 lanes ran. The ``lq_eq_dfe``
-``toggles``, ``curve``          rows at 160 lanes come from the RTL before the offset
-                                change (``curve`` from release 1.0). ``lq_eq_dfe``
-                                ran at 20 lanes instead (``converge20``, ``swing20``,
-                                ``toggles20``, ``curve20``).
-``make test-full``              Only the DFE and FFE unit testbenches at 160 lanes
-                                ran. The 160-lane top-level tests and adaptation
-                                unit testbench come from the RTL before the PRBS
-                                checker fix, and Lorca-SD's 320-lane part was not
-                                run.
-==============================  =====================================================
-
-``make pnr``, ``make synth``, ``make channels``, ``make elab`` and the
-equalizer's lint ran on version 1.1, and so did ``.ci/run`` with ``make
-test``, ``make formal``, every row of ``make mutants`` and ``make
-coverage``. ``make pnr``, ``make synth``, ``make
-converge``, ``make swing``, ``make curve``, ``make toggles`` and ``make
-test-full`` run outside the per-landing checks.
+Every check of the README ran on the current RTL: ``.ci/run`` with ``make
+lint``, ``test``, ``elab``, ``formal``, every row of ``make mutants``, the
+three coverage targets and the reduced-size runs, and outside it ``make
+pnr``, ``make synth``, ``make test-full``, ``make converge``, ``swing``,
+``toggles``, ``curve`` and ``curve20``, ``make channels``, ``make
+sd_detect`` and the Lorca-TIC targets. ``make pnr``, ``make synth`` and the
+160-lane and 320-lane targets run outside the per-landing checks.
 
 2. Open failures
 ================
 
-No check fails on version 1.1. Mutant M72, which survived its test, is
-proved equivalent (`Verification <verification.rst>`__, section 8) and is no
-longer a known failure.
-
-In one run of ``make test`` on a loaded machine, ``timing_track_long`` of
-``lq_eq_dfe`` at 20 lanes and seed 2 reached the wall-clock limit of 600 s
-then in force. Run alone on the same binary it passed in 679 s, so the limit,
-not the design, ended the run. The limit of the top-level runs is now
-1,800 s (section 3).
-
-The reduced-swing miss of release 1.0 (``swing``, 2 km at -10 dB,
-``lq_eq_dfe`` at 160 lanes) is closed, with 17.94 dB against a limit of
-17.79 dB and an SER 1.85 times the serial SER on the RTL before the offset
-change (`Results <results.rst>`__, section 6.4). The margin is 0.15 dB.
+No check fails on the current RTL.
 
 3. Limitations
 ==============
@@ -65,13 +30,22 @@ are left as they are in this release.
   ``LOS_LEVEL`` and ``LOS_OFF``, and a calibration run made on a dark input
   seeds levels near 0 until the next bring-up.
 * The timing detector is decision directed, so it pulls in only a few codes
-  while the equalizer is unadapted, and the reset ``TIMING_BIAS`` (60 in
-  ``lq_eq_ffe``, -75 in ``lq_eq_dfe``) makes that range uneven. On the b2b
-  channel ``lq_eq_ffe`` returns from 12 codes below to 4 codes above its lock
-  point, and a loop started outside that range can settle short of a rail.
-  The sequencer's order (levels and timing first, then the FFE) locks on
-  every channel, and software that runs the loop by itself must keep that
-  order or clear ``TIMING_BIAS``.
+  while the equalizer is unadapted. The sequencer holds a bias that points
+  away from code 64 off until part-way through the FFE step (interface,
+  section 8.1), and the two pulse tests with a lock point about 10 codes
+  from 64 lock on both variants. That start point, half of ``SEQ_LEN_FFE`` in
+  ``lq_eq_ffe`` and an eighth in ``lq_eq_dfe``, was chosen on those two
+  pulses and on the convergence and swing runs of the four channels. An
+  eighth let ``lq_eq_ffe`` slip to the high rail on the post-cursor pulse,
+  and half cost ``lq_eq_dfe`` the -10 dB swing target, so neither variant has
+  much room on either side. In software mode the bias acts from the start,
+  and software that runs the loop by itself must keep the sequencer's order
+  (levels and timing first, then the FFE) or clear ``TIMING_BIAS`` until the
+  FFE has adapted.
+* The reset ``TIMING_BIAS`` was chosen on the four channels of the channel
+  document. On other channels the lock point can lie a few codes from the
+  best phase of the equalizer (interface, section 8.1), and software then
+  writes ``TIMING_BIAS`` for its channel.
 * At the reset ``CAL_SHIFT`` a calibration run of the reset ``CAL_WORDS``
   makes one correction per sub-ADC at 160 lanes. The dead band of 3/4 LSB can
   leave a sub-ADC with an offset near 1 LSB at a trim of 0 (sub-ADC 3 of the
@@ -91,9 +65,12 @@ are left as they are in this release.
   understates the ring's share of the full-size block.
 * The proof of the synthesized netlist against the RTL runs with the
   equivalence tool's rule against pulses on clock and clear nets, but it
-  cuts the design at the two reset synchronizers and takes their outputs as
+  cuts the design at the reset synchronizer and takes its two outputs as
   inputs free of pulses. Each output comes from a flip-flop through one
-  inverter in ``lq_reset_sync``, which no tool checks. The synchronizer is
+  inverter in ``lq_reset_sync``, which no tool checks. That both outputs
+  release on one edge when a flip-flop of the synchronizer takes the release
+  of ``rst_n`` one edge late is shown by the unit testbench of the
+  synchronizer in simulation, not by a proof. The synchronizer is
   proved on its own, register by register. Recovery and removal at the clear
   pins are timed by the sign-off analysis of the layout at both corners.
 * Continuous integration (``.ci/run``) does not fit a two-core machine. It

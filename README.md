@@ -42,18 +42,16 @@ itself from a cold start and then drops to a low-activity tracking mode.
 
 This is version 1.1 of both variants (`VERSION` minor 1), which follows
 release 1.0. h1 of `lq_eq_dfe` has two fractional bits (an 11-bit field in 1/4
-z LSB), and the adaptation commits of `lq_eq_dfe` no longer gate the FFE tap
-after the main tap, which closes the reduced-swing miss of release 1.0. The
-PRBS checker now skips a word that left the port while `EN` was 0, as the
-interface states. The rounded h1 offsets are formed once, in the coefficient
-unit, and travel with the active set to the DFE, with the same latency and
-outputs. `make pnr`, `synth`, `channels`, `elab`, the equalizer's parts of
-`lint`, `test` and `formal`, the 160-lane `lq_eq_ffe` runs of `converge`,
-`swing`, `toggles` and `curve`, and the 20-lane `lq_eq_dfe` runs of those
-targets ran on this RTL, and so did `.ci/run` with every mutant row and
-`make coverage`. The 160-lane runs of `lq_eq_dfe` and most of `make
-test-full` did not, and their rows below say which RTL they come from. The results are below. No known issue corrupts data or
-hangs the block.
+z LSB), the adaptation commits of `lq_eq_dfe` do not gate the FFE tap after
+the main tap, the PRBS checker skips a word that left the port while `EN` was
+0, and the rounded h1 offsets travel with the active set from the
+coefficient unit to the DFE. The timing bias acts in full from part-way
+through the FFE step of the sequencer, and before that only while it points
+toward code 64, so that bring-up from the reset values locks on pulses whose
+lock point lies about 10 codes from the middle of the range. One reset
+synchronizer releases the register file and the datapath on the same edge,
+and every block is constrained to 3011 ps. Every figure below was measured
+on this RTL. No known issue corrupts data or hangs the block.
 
 ### Features
 
@@ -74,13 +72,16 @@ hangs the block.
   measured amplitude, so bring-up needs no knowledge of the swing.
 - Mueller-Muller timing recovery on the trimmed samples with a second-order
   loop, a step-limited 7-bit phase code and a detector bias, scaled by the
-  amplitude, that sets each variant's lock point.
+  amplitude, that sets each variant's lock point. The sequencer holds back a
+  bias that points away from code 64 until the equalizer has opened the eye.
 - Monitor with per-level error power, a 64-bin histogram and a PRBS31
   checker with error counter.
 - Bring-up sequencer (offset, timing, FFE, DFE, tracking) with restart after
   loss of signal, APB3 register port with zero wait states and interrupts.
-  The block converges from the register reset values; software writes only
-  the main tap position and starts the sequencer.
+  On the four channels of the channel document the block converges from the
+  register reset values, and software writes only the main tap position and
+  starts the sequencer. The reset `TIMING_BIAS` was chosen on those channels,
+  and on another channel software writes the bias that suits it.
 
 ## Lorca-SD
 
@@ -264,38 +265,39 @@ equalizer. Software sees the blocks through `sw/lq_eq_regs.h`,
 
 ### Lorca-EQ
 
-The following figures were measured on version 1.1 unless the row names
-older RTL. Each row names the make target that measured it and the lane count.
+The following figures were measured on the current RTL. Each row names the
+make target that measured it and the lane count.
 
 | Result                                               | Target                        | Value                                                                |
 |------------------------------------------------------|-------------------------------|----------------------------------------------------------------------|
 | Lint, both variants at 160 and 20 lanes              | `make lint`                   | clean (Verilator `-Wall`, slang as Verilog-2005)                     |
-| Top-level tests, 20 lanes, seeds 1 and 2             | `make test`                   | 325 passed, 0 failed, model self-check included, in `.ci/run` with the wall-clock limit at 1,800 s (at 600 s `timing_track_long` of `lq_eq_dfe` once ran out of time on a loaded machine) |
-| Top-level tests, 160 lanes, seeds 1 and 2            | `make test-full`              | 236 passed, 0 failed (59 and 61 per seed), RTL before the PRBS fix, not run on version 1.1 |
-| Top-level tests in the second simulator, 20 lanes    | `make test`                   | 80 and 82 passed, 0 failed                                           |
-| FFE, DFE and adaptation unit testbenches             | `make test`, `make test-full` | all pass at 20 lanes (DFE also at 8), FFE and DFE at 160 lanes; adaptation at 160 lanes before the PRBS fix |
+| Top-level tests, 20 lanes, seeds 1 and 2             | `make test`                   | 337 passed, 0 failed, model self-check included                      |
+| Top-level tests, 160 lanes, seeds 1 and 2            | `make test-full`              | 257 passed, 0 failed, model self-check included                      |
+| Top-level tests in the second simulator, 20 lanes    | `make test`                   | 83 and 85 passed, 0 failed                                           |
+| FFE, DFE, adaptation and reset synchronizer unit testbenches | `make test`, `make test-full` | all pass at 20 lanes (DFE also at 8) and at 160 lanes |
+| Bring-up on pulses with the lock point 10 codes from 64 | `make test`, `make test-full` | both pulses lock on both variants at 20 and 160 lanes, no rail (`lq_eq_ffe` code 75 to 76, `lq_eq_dfe` code 52 on the pre-cursor pulse) |
 | Latency `lq_eq_ffe` with P-symbol tail (limit 10)    | `make test`                   | 6 cycles (5 per word on gapped streams)                              |
 | Latency `lq_eq_dfe` with P-symbol tail (limit 16)    | `make test`                   | 9 cycles (8 per word on gapped streams)                              |
-| Proofs at 8 and 20 lanes                             | `make formal`                 | 19 of 19 equalizer tasks pass (DFE prefix, commits, tags and h1 offsets, adaptation tokens and commits, sequencer bound and restart, APB) |
+| Proofs at 8 and 20 lanes                             | `make formal`                 | 22 of 22 equalizer tasks pass (DFE prefix, commits, tags and h1 offsets, adaptation tokens and commits, sequencer bound, restart and timing bias, APB) |
 | Elaboration: latches, loops, undriven nets           | `make elab`                   | none, both variants at 160 and 20 lanes                              |
-| One-line RTL faults caught by their tests            | `make mutants`                | 33 of 36 killed, 2 waived as equivalent, M72 proved equivalent at LANES 2 and 8 (`make mut_equiv`), every row in `.ci/run` on version 1.1 |
-| Line and branch coverage of the RTL, 20 lanes        | `make coverage`               | `lq_eq_ffe` 99.9 % and 98.9 %, `lq_eq_dfe` 99.9 % and 99.0 % (limit 90 %), 41 of 41 cover points, in `.ci/run` on version 1.1 |
-| Convergence from reset values within 2^21 symbols    | `make converge`               | 8 of 8 runs meet the target at 160 lanes; `lq_eq_dfe` before the offset change |
-| Convergence from reset values, 20 lanes              | `make converge20`             | 8 of 8; `lq_eq_ffe` before the offset change                         |
-| 2 km with offsets and at 0, -6 and -10 dB swing      | `make swing`                  | 8 of 8 at 160 lanes, `lq_eq_dfe` at -10 dB 17.94 dB (limit 17.79); `lq_eq_dfe` before the offset change |
-| -6 and -10 dB swing, 20 lanes                        | `make swing20`                | 4 of 4; `lq_eq_ffe` before the offset change                         |
-| Tracking toggles against acquisition (limit 60 %)    | `make toggles`                | 53.2 % to 54.0 % at 160 lanes, every channel and four gated taps; `lq_eq_dfe` before the offset change |
-| Tracking toggles against acquisition, 20 lanes       | `make toggles20`              | 17.8 % to 18.3 %; `lq_eq_ffe` from release 1.0                       |
-| Fixed-coefficient SNR loss against serial, 20 lanes  | `make channels`               | 0.02 to 0.15 dB                                                      |
-| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns  | `make synth`                  | `lq_eq_ffe` 432,492 cells, `lq_eq_dfe` 491,550 cells, clock met by 41 and 13 ps (estimate) |
-| Layout at 20 lanes, WC and BC corners, 3.012 ns      | `make pnr`                    | both variants routed, 0 DRC, worst setup 287.8 ps, worst hold 9.2 ps |
-| Routed netlists against the RTL, 20 lanes            | `make pnr`                    | proved in two steps with the rule against clock and clear pulses, cut at the reset synchronizers, which are proved alone |
+| One-line RTL faults caught by their tests            | `make mutants`                | 33 of 36 killed, 2 waived as equivalent, M72 proved equivalent at LANES 2 and 8 (`make mut_equiv`) |
+| Line and branch coverage of the RTL, 20 lanes        | `make coverage`               | `lq_eq_ffe` 99.9 % and 98.9 %, `lq_eq_dfe` 99.9 % and 99.0 % (limit 90 %), 41 of 41 cover points |
+| Convergence from reset values within 2^21 symbols    | `make converge`               | 8 of 8 runs meet the target at 160 lanes, closest 2 km `lq_eq_ffe` 0.18 dB above the SNR limit with an SER ratio of 1.69 |
+| Convergence from reset values, 20 lanes              | `make converge20`             | 8 of 8                                                               |
+| 2 km with offsets and at 0, -6 and -10 dB swing      | `make swing`                  | 8 of 8 at 160 lanes, `lq_eq_dfe` at -10 dB 17.94 dB (limit 17.79), SER ratio 1.85 |
+| -6 and -10 dB swing, 20 lanes                        | `make swing20`                | 4 of 4                                                               |
+| Tracking toggles against acquisition (limit 60 %)    | `make toggles`                | 53.2 % to 54.0 % at 160 lanes, every channel and four gated taps     |
+| Tracking toggles against acquisition, 20 lanes       | `make toggles20`              | 17.8 % to 18.3 %                                                     |
+| Fixed-coefficient SNR loss against serial, 20 lanes  | `make channels`               | 8 of 8, 0.02 to 0.15 dB                                              |
+| Synthesis at 160 lanes, ASAP7 slow corner, 3.011 ns  | `make synth`                  | `lq_eq_ffe` 432,576 cells, `lq_eq_dfe` 491,649 cells, clock met by 9 and 21 ps (estimate) |
+| Layout at 20 lanes, WC and BC corners, 3.011 ns      | `make pnr`                    | both variants routed, 0 DRC, worst setup 170.0 ps, worst hold 9.3 ps |
+| Routed netlists against the RTL, 20 lanes            | `make pnr`                    | proved in two steps with the rule against clock and clear pulses, cut at the reset synchronizer, which is proved alone |
 | Synthesized netlist from X and in one test, 20 lanes | `make pnr`                    | pass, both variants                                                  |
 
 The convergence runs, the curve of SNR against symbols, the toggle runs and
 the layout are described with every figure in
-[doc/results.rst](doc/results.rst). The open failures and the checks not
-run again are listed in [doc/known_issues.rst](doc/known_issues.rst). Timing at 160 lanes is the
+[doc/results.rst](doc/results.rst), and the limitations in
+[doc/known_issues.rst](doc/known_issues.rst). Timing at 160 lanes is the
 synthesis estimate at the slow corner, because only the 20-lane size is laid
 out. Rows that name 160 lanes, and `make converge`, `swing`, `curve`,
 `toggles` and `synth`, come from the shipped size; `make pnr`, `coverage`,
@@ -320,9 +322,9 @@ make target that measured it and the lane count.
 | Line and branch coverage of the lq_sd RTL, 32 and 8 lanes | `make sd_coverage`      | 100 % and 100 % (limit 90 %), 29 of 29 cover points               |
 | Detection, frozen and adaptive, 32 lanes              | `make sd_detect32`          | 12 of 12 runs meet the targets, ratios 0.995 to 1.242; 2 km has no operating point (4 known) |
 | Detection, frozen and adaptive, 320 lanes             | `make sd_detect`            | 12 of 12 runs meet the targets, ratios 0.985 to 1.190; 2 km as at 32 lanes |
-| Synthesis at 320 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | 1,497,175 cells, 134,824 flip-flops, clock met by 91 ps (estimate) |
-| Layout at 32 lanes, WC and BC corners, 3.012 ns       | `make pnr`                  | routed, 0 DRC, worst setup 217.3 ps, worst hold 8.9 ps             |
-| Routed netlist against the RTL, 32 lanes              | `make pnr`                  | proved in two steps with the rule against clock and clear pulses, cut at the reset synchronizers, which are proved alone |
+| Synthesis at 320 lanes, ASAP7 slow corner, 3.011 ns   | `make synth`                | 1,503,680 cells, 134,824 flip-flops, clock met by 65 ps (estimate) |
+| Layout at 32 lanes, WC and BC corners, 3.011 ns       | `make pnr`                  | routed, 0 DRC, worst setup 462.2 ps, worst hold 9.5 ps             |
+| Routed netlist against the RTL, 32 lanes              | `make pnr`                  | proved in two steps with the rule against clock and clear pulses, cut at the reset synchronizer, which is proved alone |
 | Synthesized netlist from X and in one test, 32 lanes  | `make pnr`                  | pass (`stream_random`, seed 1)                                     |
 
 This is version 1.0 of Lorca-SD (`VERSION` major 1, minor 0). The detection
@@ -354,10 +356,10 @@ make target that measured it and the lane count.
 | A further 2^26 samples in TRACK                       | `make tic_track`            | 32 of 32 checks at 160 lanes, worst -0.27 dB (sine at 0.41 fs)      |
 | Acquisition on both sines, 32 lanes                   | `make tic_acquire32`        | 2 of 2, -0.01 and -0.33 dB                                          |
 | Tracking toggles against acquisition (limit 5 %)      | `make tic_toggles`          | 3.24 % to 3.55 % at 160 lanes, seed 1 of every stimulus             |
-| Engine and `lq_eq_dfe` on one stream, 2 km            | `make tic_with_eq`          | 80 lanes: equalizer SNR 18.31 dB (limit 18.22) passes, SER 2.08e-4 against 2.05e-4 misses (known issue) |
-| Synthesis at 160 lanes, ASAP7 slow corner, 3.012 ns   | `make synth`                | 59,729 cells, 11,235 flip-flops, clock met by 166 ps (estimate)     |
+| Engine and `lq_eq_dfe` on one stream, 2 km            | `make tic_with_eq`          | 80 lanes: 6 of 6 checks, equalizer SNR 18.31 dB (limit 18.22) and SER 2.02e-4 (limit 2.05e-4) |
+| Synthesis at 160 lanes, ASAP7 slow corner, 3.011 ns   | `make synth`                | 59,705 cells, 11,235 flip-flops, clock met by 21 ps (estimate)      |
 
 The PHY model, the stimuli, the best codes and every run are described in
-[doc/tic/results.rst](doc/tic/results.rst). The equalizer run, the layout
-that has not been made and the limitations are listed in
+[doc/tic/results.rst](doc/tic/results.rst). The layout that has not been
+made and the limitations are listed in
 [doc/tic/known_issues.rst](doc/tic/known_issues.rst).
