@@ -41,13 +41,15 @@ Target          LANES  Measures
 ==============  =====  =====================================================
 
 ``perf_build`` and ``perf_build20`` build without running. On the project
-machine a 160-lane build took 10 to 12 minutes on one core with a peak of
-2.8 GB, and a 20-lane build about 2 minutes. One convergence job took 70 s
-at 160 lanes and about 95 s at 20 lanes, where the measurement window is
-eight times as many words. With two jobs at a time ``converge`` and
-``swing`` each took about 4 minutes and ``toggles`` and ``curve`` under
-2 minutes, and at 20 lanes ``converge20`` took 4 minutes, ``swing20`` 2, and
-``toggles20`` and ``curve20`` about 1 each.
+machine, which has eight cores and was running other jobs at the time,
+``converge``, ``swing``, ``toggles`` and ``curve`` took 7 min 31 s in all with
+``PERF_JOBS=4``. That time includes the two 160-lane builds, which took 2 to 3
+minutes each with four compile jobs. Of the runs themselves, ``swing`` took
+about 1.5 minutes and ``toggles`` and ``curve`` under one minute each. In
+continuous integration, with eight jobs at a time and other targets running
+beside them, ``converge20`` took 150 s including the 20-lane builds,
+``swing20`` 102 s and ``toggles20`` 43 s. ``curve20``, run outside CI with
+``PERF_JOBS=4``, took 89 s including its builds.
 
 2. Bring-up
 ===========
@@ -60,10 +62,12 @@ levels and thresholds from ``CAL_AMPL``, and runs its TIMING, FFE, DFE and
 TRACK steps with the reset step lengths. The reset values themselves are
 given in `Lorca-EQ interface <interface.rst>`__, sections 5.1 and 8.1.
 
-The following table gives the words of each step from the cold start, read
-from ``SEQ_STATE`` during traced runs. The steps take the same words at both
-sizes, and 2^21 symbols are 13,107 words at 160 lanes and 104,858 words at
-20 lanes.
+The following table gives the words of each step from the cold start at the
+reset step lengths. The steps take the same words at both sizes, and 2^21
+symbols are 13,107 words at 160 lanes and 104,858 words at 20 lanes. The
+step that ``curve`` and ``curve20`` read at each of their checkpoints
+(section 4) agrees with the table, and every run of section 3 is in TRACK at
+the freeze.
 
 ======  ==================  ==============================  ==============================
 Step    Length              Words from cold, ``lq_eq_ffe``  Words from cold, ``lq_eq_dfe``
@@ -118,44 +122,41 @@ at the end of the window.
 
 The following table gives the results of ``converge`` (LANES = 160) and
 ``converge20`` (LANES = 20) with every register at reset except
-``MAIN_POS``. The ``lq_eq_ffe`` rows of ``converge`` and the ``lq_eq_dfe``
-rows of ``converge20`` were measured on version 1.1, with the h1 offsets in
-the coefficient set, and gave the same figures as on the RTL before that
-change. The other rows come from the RTL before it (`Known issues
-<known_issues.rst>`__, section 1). SNR is in dB, the ratio is block SER over serial SER, and the
+``MAIN_POS``. SNR is in dB, the ratio is block SER over serial SER, and the
 gated taps and the phase code are those at the freeze. Every run matched the
-datapath model in every word and ended with both rail bits at 0.
+datapath model in every word, ended with both rail bits at 0 and needed no
+symbol shift. Both targets ended with 8 passed, 0 failed.
 
 =======  =============  ==============  ========  =========  =========  ==========  =====  =====  ====  ======
 Channel  Variant        Target          Block dB  Serial dB  Block SER  Serial SER  Ratio  Gated  Code  Result
 =======  =============  ==============  ========  =========  =========  ==========  =====  =====  ====  ======
-b2b      ``lq_eq_ffe``  ``converge``    18.40     18.60      1.39e-4    9.82e-5     1.41   11     66    pass
-500m     ``lq_eq_ffe``  ``converge``    18.49     18.73      1.31e-4    8.65e-5     1.51   10     66    pass
-2km      ``lq_eq_ffe``  ``converge``    18.32     18.61      1.71e-4    1.07e-4     1.59   9      65    pass
-3km      ``lq_eq_ffe``  ``converge``    18.54     18.78      1.28e-4    9.11e-5     1.40   7      65    pass
-b2b      ``lq_eq_dfe``  ``converge``    18.48     18.59      1.23e-4    9.78e-5     1.26   12     62    pass
-500m     ``lq_eq_dfe``  ``converge``    18.55     18.73      1.13e-4    8.27e-5     1.37   11     61    pass
-2km      ``lq_eq_dfe``  ``converge``    18.58     18.72      1.31e-4    9.99e-5     1.31   10     62    pass
-3km      ``lq_eq_dfe``  ``converge``    18.83     19.12      1.55e-4    1.05e-4     1.47   9      62    pass
-b2b      ``lq_eq_ffe``  ``converge20``  18.37     18.60      1.54e-4    9.82e-5     1.57   11     66    pass
-500m     ``lq_eq_ffe``  ``converge20``  18.47     18.73      1.43e-4    8.66e-5     1.65   11     66    pass
-2km      ``lq_eq_ffe``  ``converge20``  18.34     18.61      1.79e-4    1.07e-4     1.67   9      66    pass
-3km      ``lq_eq_ffe``  ``converge20``  18.61     18.78      1.29e-4    9.11e-5     1.41   7      65    pass
+b2b      ``lq_eq_ffe``  ``converge``    18.39     18.60      1.48e-4    9.82e-5     1.51   11     66    pass
+500m     ``lq_eq_ffe``  ``converge``    18.53     18.73      1.21e-4    8.65e-5     1.40   10     66    pass
+2km      ``lq_eq_ffe``  ``converge``    18.29     18.61      1.82e-4    1.08e-4     1.69   9      65    pass
+3km      ``lq_eq_ffe``  ``converge``    18.58     18.78      1.24e-4    9.11e-5     1.36   6      65    pass
+b2b      ``lq_eq_dfe``  ``converge``    18.48     18.59      1.22e-4    9.78e-5     1.24   12     62    pass
+500m     ``lq_eq_dfe``  ``converge``    18.50     18.73      1.22e-4    8.27e-5     1.47   11     61    pass
+2km      ``lq_eq_dfe``  ``converge``    18.53     18.72      1.43e-4    9.99e-5     1.43   11     62    pass
+3km      ``lq_eq_dfe``  ``converge``    18.88     19.12      1.55e-4    1.05e-4     1.47   9      62    pass
+b2b      ``lq_eq_ffe``  ``converge20``  18.37     18.60      1.54e-4    9.82e-5     1.56   11     66    pass
+500m     ``lq_eq_ffe``  ``converge20``  18.51     18.73      1.29e-4    8.66e-5     1.49   11     66    pass
+2km      ``lq_eq_ffe``  ``converge20``  18.32     18.61      1.84e-4    1.08e-4     1.71   9      66    pass
+3km      ``lq_eq_ffe``  ``converge20``  18.61     18.78      1.19e-4    9.11e-5     1.31   7      65    pass
 b2b      ``lq_eq_dfe``  ``converge20``  18.44     18.59      1.39e-4    9.78e-5     1.42   12     62    pass
-500m     ``lq_eq_dfe``  ``converge20``  18.53     18.73      1.19e-4    8.27e-5     1.44   12     61    pass
-2km      ``lq_eq_dfe``  ``converge20``  18.55     18.72      1.33e-4    9.99e-5     1.34   11     62    pass
-3km      ``lq_eq_dfe``  ``converge20``  18.83     19.12      1.39e-4    1.05e-4     1.31   9      62    pass
+500m     ``lq_eq_dfe``  ``converge20``  18.53     18.73      1.18e-4    8.27e-5     1.43   12     61    pass
+2km      ``lq_eq_dfe``  ``converge20``  18.48     18.72      1.47e-4    9.99e-5     1.47   11     62    pass
+3km      ``lq_eq_dfe``  ``converge20``  18.83     19.12      1.38e-4    1.05e-4     1.31   9      62    pass
 =======  =============  ==============  ========  =========  =========  ==========  =====  =====  ====  ======
 
-Every run meets the target at both sizes. The FFE runs repeat the figures of
-release 1.0, because the change of h1 and of the gating of c(P+1) touches
-only ``lq_eq_dfe``. The closest run at 160 lanes is
-the 2 km FFE, 0.21 dB above the SNR limit with an SER ratio of 1.59. The FFE
-locks at code 65 or 66 and the DFE at 61 or 62, as the reset
-``TIMING_BIAS`` of each top places them (section 6.1). At 160 lanes the set
-at the freeze comes from the acquisition steps, because TRACK starts only
-2,547 words (``lq_eq_ffe``) or 499 words (``lq_eq_dfe``) before the freeze
-and updates on one word in 64. At 20 lanes TRACK takes most of the budget.
+Every run meets the target at both sizes. The closest run at 160 lanes is the
+2 km FFE, 0.18 dB above the SNR limit of 18.11 dB with an SER ratio of 1.69.
+At 20 lanes the 2 km FFE and the 3 km DFE are both 0.21 dB above their SNR
+limits, and the 2 km FFE has the highest SER ratio, 1.71. The FFE locks at
+code 65 or 66 and the DFE at 61 or 62, as the reset ``TIMING_BIAS`` of each
+top places them (section 6.1). At 160 lanes the set at the freeze comes from
+the acquisition steps, because TRACK starts only 2,547 words (``lq_eq_ffe``)
+or 499 words (``lq_eq_dfe``) before the freeze and updates on one word in 64.
+At 20 lanes TRACK takes most of the budget.
 
 3.3 Sub-ADC offsets and reduced swing
 -------------------------------------
@@ -174,40 +175,39 @@ channel index, so the 0 dB run is a second draw of the 2 km run of section
 
 The offset runs are made at 160 lanes only, because at 20 lanes the reset
 ``CAL_WORDS`` completes no calibration block. ``swing20`` leaves out the
-0 dB run, which differs from ``converge20`` only in its seed, and it takes
-about two minutes on two cores, so it is meant to run in CI beside
-``converge20``. The following table gives the results of ``swing``
-(LANES = 160) and ``swing20`` (LANES = 20), with the columns of section 3.2.
-As in section 3.2, the ``lq_eq_ffe`` rows of ``swing`` and the ``lq_eq_dfe``
-rows of ``swing20`` come from version 1.1 and the others from the RTL before
-the offset change.
-Every run matched the datapath model in every word and ended with both rail
-bits at 0.
+0 dB run, which differs from ``converge20`` only in its seed, so that it is
+short enough to run in CI beside ``converge20``. The following table gives
+the results of ``swing`` (LANES = 160) and ``swing20`` (LANES = 20), with the
+columns of section 3.2. Every run matched the datapath model in every word
+and ended with both rail bits at 0. ``swing`` ended with 8 passed, 0 failed
+and ``swing20`` with 4 passed, 0 failed.
 
 =======  =============  ===========  ========  =========  =========  ==========  =====  =====  ====  ======
 Case     Variant        Target       Block dB  Serial dB  Block SER  Serial SER  Ratio  Gated  Code  Result
 =======  =============  ===========  ========  =========  =========  ==========  =====  =====  ====  ======
-offsets  ``lq_eq_ffe``  ``swing``    18.25     18.61      1.95e-4    1.07e-4     1.81   9      65    pass
-0 dB     ``lq_eq_ffe``  ``swing``    18.29     18.55      1.82e-4    1.25e-4     1.45   9      65    pass
--6 dB    ``lq_eq_ffe``  ``swing``    18.17     18.39      2.53e-4    1.63e-4     1.55   9      66    pass
--10 dB   ``lq_eq_ffe``  ``swing``    17.87     18.10      3.66e-4    2.44e-4     1.50   9      66    pass
-offsets  ``lq_eq_dfe``  ``swing``    18.55     18.72      1.41e-4    9.99e-5     1.41   10     62    pass
-0 dB     ``lq_eq_dfe``  ``swing``    18.37     18.67      1.90e-4    1.24e-4     1.53   9      62    pass
--6 dB    ``lq_eq_dfe``  ``swing``    18.33     18.54      2.30e-4    1.37e-4     1.68   10     62    pass
+offsets  ``lq_eq_ffe``  ``swing``    18.29     18.61      1.87e-4    1.08e-4     1.74   9      65    pass
+0 dB     ``lq_eq_ffe``  ``swing``    18.29     18.55      1.82e-4    1.25e-4     1.46   9      65    pass
+-6 dB    ``lq_eq_ffe``  ``swing``    18.13     18.39      2.55e-4    1.63e-4     1.57   9      66    pass
+-10 dB   ``lq_eq_ffe``  ``swing``    17.96     18.10      3.15e-4    2.44e-4     1.29   9      66    pass
+offsets  ``lq_eq_dfe``  ``swing``    18.50     18.72      1.53e-4    9.99e-5     1.53   11     62    pass
+0 dB     ``lq_eq_dfe``  ``swing``    18.37     18.67      1.91e-4    1.24e-4     1.54   9      62    pass
+-6 dB    ``lq_eq_dfe``  ``swing``    18.33     18.54      2.29e-4    1.37e-4     1.67   10     62    pass
 -10 dB   ``lq_eq_dfe``  ``swing``    17.94     18.29      3.84e-4    2.08e-4     1.85   11     62    pass
--6 dB    ``lq_eq_ffe``  ``swing20``  18.19     18.39      2.26e-4    1.63e-4     1.39   9      65    pass
--10 dB   ``lq_eq_ffe``  ``swing20``  17.95     18.10      3.11e-4    2.44e-4     1.28   9      65    pass
--6 dB    ``lq_eq_dfe``  ``swing20``  18.43     18.54      1.88e-4    1.37e-4     1.37   11     62    pass
--10 dB   ``lq_eq_dfe``  ``swing20``  18.18     18.29      2.72e-4    2.08e-4     1.31   11     61    pass
+-6 dB    ``lq_eq_ffe``  ``swing20``  18.20     18.39      2.20e-4    1.63e-4     1.35   9      65    pass
+-10 dB   ``lq_eq_ffe``  ``swing20``  17.76     18.10      4.07e-4    2.44e-4     1.67   9      65    pass
+-6 dB    ``lq_eq_dfe``  ``swing20``  18.43     18.54      1.87e-4    1.37e-4     1.36   11     62    pass
+-10 dB   ``lq_eq_dfe``  ``swing20``  18.15     18.29      2.93e-4    2.08e-4     1.41   11     61    pass
 =======  =============  ===========  ========  =========  =========  ==========  =====  =====  ====  ======
 
 Both offset runs ended with every trim equal to the offset of its sub-ADC,
 except sub-ADC 3 (offset -1 LSB), whose trim stayed at 0 because its block
 mean lay inside the dead band of 3/4 LSB. Every case meets the target. The
-closest is the DFE at -10 dB and 160 lanes, 0.15 dB above the SNR limit with
-an SER ratio of 1.85 (section 6.4). On the unquantized samples the serial equalizer gives
-18.60 dB (FFE) and 18.71 to 18.72 dB (DFE) at every swing, so the ADC
-resolution costs the reference 0.5 dB and 0.4 dB at -10 dB.
+closest at 160 lanes is the DFE at -10 dB, 0.15 dB above the SNR limit of
+17.79 dB with an SER ratio of 1.85 (section 6.4). The closest at 20 lanes is
+the FFE at -10 dB, 0.16 dB above the limit of 17.60 dB with an SER ratio of
+1.67. On the unquantized samples the serial equalizer gives 18.60 dB (FFE)
+and 18.71 to 18.72 dB (DFE) at every swing, so the ADC resolution costs the
+reference 0.5 dB and 0.4 dB at -10 dB.
 
 4. Convergence curve
 ====================
@@ -234,68 +234,68 @@ on every symbol, and it trains on the transmitted symbols for its first
 32,768.
 
 The following table gives the SNR in dB of ``curve`` (LANES = 160) at the
-numbers of symbols from cold in the header. The ``lq_eq_ffe`` rows were
-measured on version 1.1 and equal those of release 1.0. The ``lq_eq_dfe``
-rows are those of release 1.0, whose h1 had no fractional bits, because the
-160-lane ``lq_eq_dfe`` build was not made on version 1.1 (`Known issues
-<known_issues.rst>`__, section 1).
+numbers of symbols from cold in the header. The target ended with 8 passed,
+0 failed.
 
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 Channel  Variant        Equalizer  2^14   2^15   2^16   2^17   2^18   2^19   2^20   2^21
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
-b2b      ``lq_eq_ffe``  block      13.40  13.40  13.40  13.40  13.40  18.23  18.32  18.44
+b2b      ``lq_eq_ffe``  block      13.40  13.40  13.40  13.40  13.40  18.43  18.38  18.46
                         serial     18.54  18.57  18.61  18.62  18.63  18.63  18.63  18.63
-500m     ``lq_eq_ffe``  block      12.55  12.55  12.55  12.55  12.55  18.51  18.51  18.51
+500m     ``lq_eq_ffe``  block      12.55  12.55  12.55  12.55  12.55  18.62  18.55  18.54
                         serial     18.70  18.64  18.69  18.71  18.71  18.71  18.71  18.71
-2km      ``lq_eq_ffe``  block      11.21  11.21  11.21  11.21  11.21  17.36  18.24  18.34
+2km      ``lq_eq_ffe``  block      11.21  11.21  11.21  11.21  11.21  17.25  18.48  18.34
                         serial     18.63  18.60  18.63  18.63  18.64  18.63  18.63  18.63
-3km      ``lq_eq_ffe``  block      11.16  11.16  11.16  11.16  11.16  11.16  18.17  18.61
+3km      ``lq_eq_ffe``  block      11.16  11.16  11.16  11.16  11.16  11.20  18.66  18.63
                         serial     18.81  18.80  18.81  18.81  18.81  18.81  18.82  18.81
-b2b      ``lq_eq_dfe``  block      13.35  13.35  13.35  13.35  13.35  18.33  18.26  18.50
+b2b      ``lq_eq_dfe``  block      13.35  13.35  13.35  13.35  13.35  18.45  18.26  18.53
                         serial     18.47  18.56  18.58  18.61  18.61  18.61  18.61  18.61
-500m     ``lq_eq_dfe``  block      12.51  12.51  12.51  12.51  12.51  18.57  18.57  18.47
+500m     ``lq_eq_dfe``  block      12.51  12.51  12.51  12.51  12.51  18.59  18.64  18.49
                         serial     18.70  18.61  18.69  18.72  18.72  18.72  18.72  18.72
-2km      ``lq_eq_dfe``  block      11.20  11.20  11.20  11.20  11.20  18.42  18.49  18.60
+2km      ``lq_eq_dfe``  block      11.20  11.20  11.20  11.20  11.20  18.38  18.51  18.54
                         serial     18.74  18.71  18.74  18.74  18.75  18.75  18.75  18.74
-3km      ``lq_eq_dfe``  block      11.15  11.15  11.15  11.15  11.15  16.43  18.82  18.89
+3km      ``lq_eq_dfe``  block      11.15  11.15  11.15  11.15  11.15  14.33  18.88  18.84
                         serial     19.13  19.11  19.16  19.15  19.16  19.16  19.16  19.14
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 
 The OFFSET step takes the first 2,112 words, which are 2^18.4 symbols at 160
-lanes, and the equalizer stays at its cold start through them. By 2^20
-symbols (4,186 words into the FFE step) every run except the 3 km FFE and
-the b2b DFE is within 0.2 dB of its value at 2^21, and those two are 0.44 dB
-and 0.24 dB below it.
-The serial equalizer, which trains on known symbols and updates on every
-symbol, is within 0.15 dB of its final SNR at 2^14 symbols. A frozen set is
-evaluated at one phase code, so a point can fall below its neighbours when
-the code at the checkpoint differs from the codes at which the set was
-adapted.
+lanes, and the equalizer stays at its cold start through them. At 2^19 symbols
+(909 words into the FFE step) the 3 km runs of both variants and the 2 km FFE
+are still opening the eye. By 2^20 symbols (4,186 words into the FFE step)
+every run except the b2b DFE is within 0.2 dB of its value at 2^21, and the
+b2b DFE is 0.27 dB below it. The serial equalizer, which trains on known
+symbols and updates on every symbol, is within 0.15 dB of its final SNR at
+2^14 symbols. A frozen set is evaluated at one phase code, so a point can fall
+below its neighbours when the code at the checkpoint differs from the codes at
+which the set was adapted.
 
 The following table gives the same for ``curve20`` (LANES = 20), where a
-word is eight times fewer symbols. The ``lq_eq_dfe`` rows were measured on
-version 1.1, and the ``lq_eq_ffe`` rows are those of release 1.0.
+word is eight times fewer symbols. The target ended with 8 passed, 0 failed.
 
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
 Channel  Variant        Equalizer  2^14   2^15   2^16   2^17   2^18   2^19   2^20   2^21
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
-b2b      ``lq_eq_ffe``  block      13.40  13.40  18.29  18.46  18.46  18.46  18.17  18.42
+b2b      ``lq_eq_ffe``  block      13.40  13.40  18.49  18.52  18.46  18.42  18.17  18.42
                         serial     18.54  18.57  18.61  18.62  18.63  18.63  18.63  18.63
-500m     ``lq_eq_ffe``  block      12.55  12.55  18.50  18.50  18.55  18.54  18.39  18.48
+500m     ``lq_eq_ffe``  block      12.55  12.55  18.62  18.51  18.50  18.55  18.49  18.49
                         serial     18.70  18.64  18.69  18.71  18.71  18.71  18.71  18.71
-2km      ``lq_eq_ffe``  block      11.21  11.21  17.24  18.16  18.32  18.43  18.48  18.21
+2km      ``lq_eq_ffe``  block      11.21  11.21  17.63  18.41  18.34  18.33  18.48  18.21
                         serial     18.63  18.60  18.63  18.63  18.64  18.63  18.63  18.63
-3km      ``lq_eq_ffe``  block      11.16  11.16  11.39  18.57  18.55  18.55  18.56  18.64
+3km      ``lq_eq_ffe``  block      11.16  11.16  11.40  18.51  18.55  18.61  18.56  18.64
                         serial     18.81  18.80  18.81  18.81  18.81  18.81  18.82  18.81
-b2b      ``lq_eq_dfe``  block      13.35  13.35  18.44  17.83  18.40  18.50  18.50  18.55
+b2b      ``lq_eq_dfe``  block      13.35  13.35  18.50  17.95  18.41  18.50  18.50  18.53
                         serial     18.47  18.56  18.58  18.61  18.61  18.61  18.61  18.61
-500m     ``lq_eq_dfe``  block      12.51  12.51  17.78  18.56  18.61  18.60  18.60  18.51
+500m     ``lq_eq_dfe``  block      12.51  12.51  18.47  18.56  18.62  18.62  18.60  18.51
                         serial     18.70  18.61  18.69  18.72  18.72  18.72  18.72  18.72
-2km      ``lq_eq_dfe``  block      11.20  11.20  18.52  18.24  18.63  18.58  18.57  18.61
+2km      ``lq_eq_dfe``  block      11.20  11.20  18.42  18.36  18.63  18.58  18.57  18.61
                         serial     18.74  18.71  18.74  18.74  18.75  18.75  18.75  18.74
-3km      ``lq_eq_dfe``  block      11.15  11.15  16.93  18.86  18.89  18.93  18.86  18.91
+3km      ``lq_eq_dfe``  block      11.15  11.15  14.66  18.13  18.88  18.93  18.75  18.94
                         serial     19.13  19.11  19.16  19.15  19.16  19.16  19.16  19.14
 =======  =============  =========  =====  =====  =====  =====  =====  =====  =====  =====
+
+At 2^18 symbols both variants are in TRACK, and every run is within 0.13 dB of
+its value at 2^21. The b2b FFE falls to 18.17 dB at 2^20, where its phase code
+is 67 against 66 at the checkpoints on either side.
 
 5. Register toggles
 ===================
@@ -342,42 +342,38 @@ from the start to the end of the replay.
 
 The following table gives the toggles per symbol of ``toggles`` (LANES = 160)
 and ``toggles20`` (LANES = 20), and the ratio of each tracking case to
-acquisition. The ``lq_eq_ffe`` rows of ``toggles`` and the ``lq_eq_dfe`` rows
-of ``toggles20`` were measured on version 1.1, and count 8,163 and 8,008
-flip-flop bits. The offset field of the set register at F1 adds 48 bits,
-which stay at zero in ``lq_eq_ffe``, so its figures equal those before the
-change. The ``lq_eq_dfe`` rows of ``toggles`` come from the RTL before the
-offset change (11,327 bits), and the ``lq_eq_ffe`` rows of ``toggles20`` from
-release 1.0 (4,755 bits). In every run the number of gated taps was the
-same at the start and the end of the replay.
+acquisition. The ``lq_eq_ffe`` and ``lq_eq_dfe`` builds count 8,163 and
+11,375 flip-flop bits at 160 lanes and 4,805 and 8,008 at 20 lanes. In every
+run the number of gated taps was the same at the start and the end of the
+replay. Both targets ended with 8 passed, 0 failed.
 
 =======  =============  =============  ===========  ========  =====  =====  ==========  =====  ======
 Channel  Variant        Target         Acquisition  Tracking  Gated  Ratio  Four gated  Ratio  Result
 =======  =============  =============  ===========  ========  =====  =====  ==========  =====  ======
-b2b      ``lq_eq_ffe``  ``toggles``    9.995        5.388     11     0.539  5.391       0.539  pass
-500m     ``lq_eq_ffe``  ``toggles``    9.994        5.388     10     0.539  5.391       0.539  pass
-2km      ``lq_eq_ffe``  ``toggles``    9.992        5.389     9      0.539  5.391       0.540  pass
-3km      ``lq_eq_ffe``  ``toggles``    9.974        5.384     7      0.540  5.386       0.540  pass
-b2b      ``lq_eq_dfe``  ``toggles``    10.119       5.389     12     0.533  5.394       0.533  pass
-500m     ``lq_eq_dfe``  ``toggles``    10.129       5.391     11     0.532  5.394       0.533  pass
-2km      ``lq_eq_dfe``  ``toggles``    10.115       5.393     10     0.533  5.395       0.533  pass
-3km      ``lq_eq_dfe``  ``toggles``    10.092       5.389     9      0.534  5.392       0.534  pass
+b2b      ``lq_eq_ffe``  ``toggles``    9.994        5.387     11     0.539  5.388       0.539  pass
+500m     ``lq_eq_ffe``  ``toggles``    9.988        5.390     10     0.540  5.394       0.540  pass
+2km      ``lq_eq_ffe``  ``toggles``    9.990        5.388     9      0.539  5.392       0.540  pass
+3km      ``lq_eq_ffe``  ``toggles``    9.977        5.386     6      0.540  5.384       0.540  pass
+b2b      ``lq_eq_dfe``  ``toggles``    10.121       5.389     12     0.532  5.394       0.533  pass
+500m     ``lq_eq_dfe``  ``toggles``    10.137       5.388     11     0.532  5.395       0.532  pass
+2km      ``lq_eq_dfe``  ``toggles``    10.119       5.395     11     0.533  5.394       0.533  pass
+3km      ``lq_eq_dfe``  ``toggles``    10.099       5.387     9      0.533  5.392       0.534  pass
 b2b      ``lq_eq_ffe``  ``toggles20``  44.504       8.071     11     0.181  8.100       0.182  pass
-500m     ``lq_eq_ffe``  ``toggles20``  44.528       8.098     11     0.182  8.131       0.183  pass
-2km      ``lq_eq_ffe``  ``toggles20``  44.382       8.091     9      0.182  8.118       0.183  pass
+500m     ``lq_eq_ffe``  ``toggles20``  44.517       8.100     11     0.182  8.125       0.183  pass
+2km      ``lq_eq_ffe``  ``toggles20``  44.374       8.098     9      0.182  8.116       0.183  pass
 3km      ``lq_eq_ffe``  ``toggles20``  44.334       8.102     7      0.183  8.115       0.183  pass
-b2b      ``lq_eq_dfe``  ``toggles20``  45.415       8.094     12     0.178  8.141       0.179  pass
-500m     ``lq_eq_dfe``  ``toggles20``  45.527       8.108     12     0.178  8.137       0.179  pass
-2km      ``lq_eq_dfe``  ``toggles20``  45.458       8.110     11     0.178  8.137       0.179  pass
-3km      ``lq_eq_dfe``  ``toggles20``  45.254       8.118     9      0.179  8.143       0.180  pass
+b2b      ``lq_eq_dfe``  ``toggles20``  45.432       8.094     12     0.178  8.130       0.179  pass
+500m     ``lq_eq_dfe``  ``toggles20``  45.509       8.108     12     0.178  8.139       0.179  pass
+2km      ``lq_eq_dfe``  ``toggles20``  45.438       8.113     11     0.179  8.138       0.179  pass
+3km      ``lq_eq_dfe``  ``toggles20``  45.256       8.118     9      0.179  8.134       0.180  pass
 =======  =============  =============  ===========  ========  =====  =====  ==========  =====  ======
 
 Every case meets the limit. At 160 lanes ``lq_ffe`` toggles about 5.4 times
 per symbol in acquisition and 5.3 in tracking, because its z registers and
-history follow the data whatever the taps. ``lq_adapt`` falls from about 4.7
-to 0.08, so the ratio is 0.53 to 0.54. At 20 lanes the adaptation unit toggles
-about 37 times per symbol in acquisition and 0.66 in tracking, and the ratio
-is about 0.18.
+history follow the data whatever the taps. ``lq_adapt`` falls from about 4.6
+(``lq_eq_ffe``) or 4.7 (``lq_eq_dfe``) to about 0.08, so the ratio is 0.53 to
+0.54. At 20 lanes the adaptation unit toggles about 37 times per symbol in
+acquisition and 0.64 to 0.67 in tracking, and the ratio is about 0.18.
 
 6. Observations
 ===============
@@ -386,105 +382,101 @@ is about 0.18.
 ------------------------------
 
 With no bias the detector locks where the first pre-cursor and post-cursor
-are equal, at code 63 or 64 on every channel. The serial DFE does best at
-codes 59 to 63, and the FFE of the block loses on the 3 km channel at code
-63 (18.13 dB and an SER ratio of 2.79 at 160 lanes) although the serial FFE
-differs by only 0.03 dB between codes 63 and 64. The following table gives
-the code at the freeze and the block SNR against ``TIMING_BIAS``, from
-20-lane convergence runs with the bias written before the cold start,
-``STEP_ACQ`` at ``0x8873`` and a window of 2^20 symbols (2^22 at a bias of
-0).
+are equal, at code 63 or 64 on every channel. The serial FFE does best at
+code 64 and the serial DFE at codes 59 to 63, and ``TIMING_BIAS`` moves the
+lock point of the block toward the phase at which its own equalizer does
+well. The bias acts in full from half of the FFE step in ``lq_eq_ffe`` and
+from an eighth of it in ``lq_eq_dfe``, whose h1 opens the eye sooner, and
+before that only while it points toward code 64. The detector pulls in only a
+few codes while the eye is unequalized, and a bias that pointed away from
+code 64 from the TIMING step on could carry the loop to a rail on a channel
+whose lock point lies about 10 codes from 64.
+
+The bias was swept in 20-lane convergence runs that write the bias and
+``STEP_ACQ`` before the cold start, with the following command for
+``lq_eq_ffe`` and with ``PERF_VARIANTS=dfe`` for ``lq_eq_dfe``.
+
+::
+
+   make converge20 PERF_VARIANTS=ffe \
+     PERF_ARGS="timing_bias=B step_acq=0x8873 --measure 1048576"
+
+The window is 2^20 symbols, except at a bias of 0, where the command leaves
+out ``--measure`` and runs both variants (``PERF_VARIANTS="ffe dfe"``) with
+the window of 2^22 symbols. ``0x8873`` differs from the reset ``STEP_ACQ``
+only in the FFE field (section 6.2). The following table gives the code at
+the freeze and the block SNR against ``TIMING_BIAS``.
 
 =============  ====  ========  ======  =========  =======  ========  ======  ========  ======
 Variant        Bias  b2b code  b2b dB  500m code  500m dB  2km code  2km dB  3km code  3km dB
 =============  ====  ========  ======  =========  =======  ========  ======  ========  ======
 ``lq_eq_ffe``  0     64        18.45   64         18.66    64        18.35   63        18.34
-``lq_eq_ffe``  30    65        18.44   65         18.65    65        18.41   64        18.43
-``lq_eq_ffe``  60    66        18.38   66         18.45    66        18.38   65        18.62
-``lq_eq_ffe``  90    67        18.30   67         18.35    67        18.24   65        18.38
-``lq_eq_dfe``  0     64        18.40   64         18.62    64        18.46   64        18.56
-``lq_eq_dfe``  -50   63        18.43   62         18.54    62        18.45   63        18.63
-``lq_eq_dfe``  -100  61        18.39   61         18.59    61        18.48   62        18.71
-``lq_eq_dfe``  -150  59        18.19   59         18.39    60        18.43   60        18.87
+``lq_eq_ffe``  30    65        18.44   65         18.64    65        18.41   64        18.43
+``lq_eq_ffe``  60    66        18.38   66         18.49    66        18.38   65        18.62
+``lq_eq_ffe``  90    67        18.30   67         18.39    67        18.24   65        18.42
+``lq_eq_dfe``  0     64        18.41   64         18.63    64        18.46   64        18.61
+``lq_eq_dfe``  -50   63        18.43   62         18.54    62        18.44   63        18.63
+``lq_eq_dfe``  -100  61        18.39   61         18.58    61        18.50   62        18.75
+``lq_eq_dfe``  -150  59        18.19   59         18.39    60        18.46   60        18.91
 =============  ====  ========  ======  =========  =======  ========  ======  ========  ======
 
-One step of 30 moves the FFE by about one code, and one of 50 moves the DFE
-by one to two codes. A bias of 90 (FFE) or -150 (DFE) costs the short
-channels more than it gains at 3 km. The reset values are 60 (FFE) and -75
-(DFE). With -50 the DFE locked at code 63 on the 2 km channel at 160 lanes,
-and the offset run of section 3.3 missed with an SER 2.14 times the serial
-SER. With -75 it locks at 62, and the ratio of that run is 1.43.
-Together with the ``STEP_ACQ`` of section 6.2 the reset values moved the
-3 km runs at 160 lanes from 18.13 dB to 18.54 dB (FFE) and from 18.73 dB to
-18.85 dB (DFE).
+One step of 30 moves the FFE by about one code, and one step of 50 moves the
+DFE by one to two codes. With no bias both 3 km runs miss the target, the FFE
+at code 63 with an SER 2.33 times the serial SER and the DFE 0.01 dB below its
+SNR limit of 18.62 dB. In ``lq_eq_ffe`` a bias of 60 gives the best 3 km run,
+0.28 dB above the unbiased one, and costs the shorter channels at most 0.17
+dB. A bias of 90 is worse than 60 on every channel, and its 500 m run missed
+the SER limit. In ``lq_eq_dfe`` the 3 km run gains with every step of the
+bias, but at -150 the b2b and 500 m runs missed the SER limit, and at -50 the
+3 km run was only 0.01 dB above its SNR limit. The reset values are 60
+(``lq_eq_ffe``) and -75 (``lq_eq_dfe``), with which the runs of section 3.2
+lock at code 65 or 66 and at 61 or 62. A window of 2^20 symbols holds a
+quarter of the errors of the window of section 3.1, so the SER ratios of these
+runs are about twice as uncertain, and the table gives the SNR alone.
 
-A bias also acts where the loop runs far from the pulse peak. With the reset
-bias of 60, the top-level test ``timing_rail`` of ``lq_eq_ffe``, which moves
-the lock point four codes beyond the low rail by a PHY phase offset, saw the
-code stay between 3 and 16 instead of holding at 0, and in
-``timing_los_hold`` the code ended at 84 against a best code of 64. The rail
-and hold tests therefore clear ``TIMING_BIAS``.
+A bias also acts where the loop runs far from the pulse peak, and with the
+reset bias of ``lq_eq_ffe`` the loop pulls in from only a few codes above its
+lock point. The top-level tests ``timing_rail`` and ``timing_los_hold``, which
+start the loop several codes from its lock point and check it against the
+unbiased best code, therefore clear ``TIMING_BIAS``.
 
 6.2 Acquisition step
 --------------------
 
-At 160 lanes the set at the freeze carries the jitter of the acquisition
-steps. With the FFE step of ``STEP_ACQ`` at 3 the 2 km DFE froze at
-18.33 dB, and at 2 at 18.54 dB, in otherwise equal runs. The 3 km FFE at
-code 63 was 18.13 dB and 18.18 dB with the same two steps, so that loss
-comes from the lock point and not from the step. The reset ``STEP_ACQ`` is
-``0x8872``.
+At 160 lanes the set at the freeze comes from the acquisition steps
+(section 3.2), so it carries the jitter of the acquisition updates. The reset
+``STEP_ACQ`` is ``0x8872``, which takes the FFE step one power of two below
+that of the ``0x8873`` of section 6.1 to keep that jitter small.
 
 6.3 Calibration and seed
 ------------------------
 
-At 160 lanes every trim stayed at 0 on the channels without offset, where
-the calibration without a dead band had set two trims to 1 on the 3 km
-channel. At 2 km ``CAL_AMPL`` read 98, which seeds the levels at -294,
--98, 98 and 294 z LSB. The FFE then shrinks the eye to about -253, -85, 85
-and 253 z LSB within the first 1,200 words of the FFE step.
+At 160 lanes every trim stayed at 0 on the channels without offset. The
+sequencer seeds the levels and thresholds from ``CAL_AMPL``, and the FFE then
+shrinks the eye. On the 2 km channel ``lq_eq_ffe`` froze at 160 lanes with
+levels of -252, -85, 85 and 253 z LSB.
 
 6.4 DFE at small swing
 ----------------------
 
-At -10 dB h1 is about 8 z LSB on the 2 km channel. In release 1.0 h1 was
-held in whole z LSB, so one step was about 12 % of its value, and tracking
-could gate c(P+1), the FFE tap after the main tap. h1 now has two fractional
-bits, and adaptation commits of ``lq_eq_dfe`` no longer gate c(P+1). The
-following table gives the first post-cursor terms at the freeze of the
--10 dB DFE runs, whose SNR limit is 17.79 dB and SER limit 4.16e-4. The rows
-with a release 1.0 setting were measured before the change, the ``swing``
-row with reset values on the RTL before the h1 offsets moved into the
-coefficient set, and the ``swing20`` row on version 1.1. The runs
-other than ``swing`` and ``swing20`` wrote the values in the Settings column
-before the cold start.
+At -10 dB h1 is only about 9 z LSB on the 2 km channel. h1 therefore has two
+fractional bits, and adaptation commits of ``lq_eq_dfe`` never gate c(P+1),
+the FFE tap after the main tap, so that the tap can take the part of the
+first post-cursor that the small h1 leaves (`Lorca-EQ design <design.rst>`__,
+sections 4.4 and 5.1). The following table gives the first post-cursor terms
+at the freeze of the -10 dB DFE runs, whose SNR limit is 17.79 dB and SER
+limit 4.16e-4.
 
 ==============  =====  =============================================  =====  ======  =====  ========  =========  ======
 Target          LANES  Settings                                       h1     c(P+1)  Gated  Block dB  Block SER  Result
 ==============  =====  =============================================  =====  ======  =====  ========  =========  ======
 ``swing``       160    reset values                                   8.50   -1      11     17.94     3.84e-4    pass
-``swing20``     20     reset values                                   9.25   0       11     18.18     2.72e-4    pass
-``swing`` case  160    three fractional bits in h1                    8.38   -1      11     17.94     3.83e-4    pass
-``swing`` case  160    c(P+1) gated as in release 1.0                 8.50   0       12     17.82     4.39e-4    FAIL
-``swing``       160    release 1.0                                    8      0       12     17.40     6.92e-4    FAIL
-``swing20``     20     release 1.0                                    9      0       12     18.17     2.70e-4    pass
-``swing`` case  160    release 1.0, ``TIMING_BIAS`` -50               7      0       12     17.08                FAIL
-``swing`` case  160    release 1.0, ``TIMING_BIAS`` -50, ``0x8862``   7      -2      10     17.49                FAIL
-``swing`` case  160    release 1.0, ``TIMING_BIAS`` -50, ``0x8852``   8      -3      9      18.18                pass
+``swing20``     20     reset values                                   9.25   -1      11     18.15     2.93e-4    pass
 ==============  =====  =============================================  =====  ======  =====  ========  =========  ======
 
-The values 0x8862 and 0x8852 are written to ``STEP_ACQ``. The fractional
-bits raise the SNR above the limit, and keeping c(P+1) brings the SER ratio
-from 2.11 to 1.85. A third fractional bit changes neither, so h1 keeps two.
-In release 1.0 the runs that passed ended with h1 at 9, or at 8 with c(P+1)
-at -3. At 160 lanes TRACK starts 499 words before the freeze and updates on
-one word in 64, so h1 has little time to take over the share of a tap that
-tracking gates, while at 20 lanes it has most of the budget. An h1 step of 5
-let c(P+1) keep part of the first post-cursor at nominal swing as well (-8
-to -14 against -3 or -4, with h1 lower by 4 to 5), and at a bias of -50 the
-2 km and 3 km DFE convergence runs at 160 lanes then missed (18.23 dB with
-an SER ratio of 2.21, and 18.46 dB against a limit of 18.62 dB). The reset
-value therefore keeps the h1 step at 7.
+At 160 lanes TRACK starts 499 words before the freeze and updates on one word
+in 64, so h1 at the freeze is that of the acquisition steps, while at 20
+lanes TRACK has most of the budget.
 
 7. Layout at reduced size
 =========================
@@ -494,41 +486,42 @@ set of layout settings (``syn/pnr/config.mk``) and the constraints of the
 shipped block (``syn/lq_eq.sdc``). The netlist is synthesized for the ASAP7 RVT
 cells at the slow corner and taken through the OpenROAD flow scripts to a
 routed and filled layout. The core is filled to 50 %, and the die is square
-(165.2 um for ``lq_eq_ffe`` and 175.3 um for ``lq_eq_dfe``). The tools behind
-each step are given in ``tools/README.rst``.
+(164.9 um for ``lq_eq_ffe`` and 175.2 um for ``lq_eq_dfe``). The tools behind
+each step are given in `Lorca-EQ tool flow <../tools/README.rst>`__.
 
 7.1 Constraints
 ---------------
 
-The clock is 3012 ps (332.03 MHz), with an uncertainty of 60 ps for setup and
-20 ps for hold. Every input but ``clk`` and every output has a maximum delay of
-753 ps (a quarter of the period) and a minimum delay of 20 ps. ``rst_n`` is not
-timed at the port, because it is released through the reset synchronizers.
-Timing is signed off after extraction at the slow (WC, ASAP7 SS libraries)
-and the fast corner (BC, ASAP7 FF libraries).
+The clock is 3011 ps (332.1 MHz, above the required 332.03 MHz), with an
+uncertainty of 60 ps for setup and 20 ps for hold. Every input but ``clk``
+and every output has a maximum delay of 752.75 ps (a quarter of the period)
+and a minimum delay of 20 ps. ``rst_n`` is not timed at the port, because it
+is released through the reset synchronizer. Timing is signed off after
+extraction at the slow (WC, ASAP7 SS libraries) and the fast corner (BC,
+ASAP7 FF libraries).
 
 7.2 Results
 -----------
 
 A layout passes when every net is routed, the router reports no DRC
 violation and no setup or hold slack is negative at either corner. The
-following table gives the results of ``make pnr`` on version 1.1, with the
-flow that cuts the first equivalence step at the reset synchronizers. The
-target ended with 12 passed, 0 failed. Slacks are in ps. Cells are
-logic cells, without fill and tap cells, and the cells after synthesis leave
-out the two reset synchronizers, which are synthesized alone.
+following table gives the results of ``make pnr``, which ended with 12
+passed, 0 failed after 14 minutes for both variants, with four cores for
+each layout. Slacks are in ps. Cells are logic cells, without fill and tap
+cells, and the cells after synthesis leave out the reset synchronizer, which
+is synthesized alone.
 
 =========================  ===============  ===============
 Figure                     ``lq_eq_ffe``    ``lq_eq_dfe``
 =========================  ===============  ===============
-Cells after synthesis      87,965           100,265
+Cells after synthesis      87,379           99,782
 Registers                  7,732            10,005
-Cells after routing        102,424          114,286
-Cell area (um2)            14,139.1         15,773.6
-Setup slack, WC            287.8            304.2
-Hold slack, WC             48.2             45.1
-Setup slack, BC            889.2            894.8
-Hold slack, BC             11.5             9.2
+Cells after routing        100,949          115,681
+Cell area (um2)            13,966.2         15,923.6
+Setup slack, WC            310.9            170.0
+Hold slack, WC             52.9             43.7
+Setup slack, BC            903.5            849.9
+Hold slack, BC             12.9             9.3
 Router DRC violations      0                0
 Unrouted nets              0                0
 Synchronizer alone         proved           proved
@@ -545,12 +538,12 @@ reset held for eight clocks, every run of the netlist, from any power-up
 state, gives the outputs that the RTL gives from some power-up state of its
 registers without reset. Registers are free to be merged or removed, and the
 netlist must agree whatever value an x of the RTL reference holds. This step
-cuts both designs at the two reset synchronizers, whose outputs it takes as
+cuts both designs at the reset synchronizer, whose two outputs it takes as
 free inputs, and the synchronizer is proved on its own register by register
 (`Known issues <known_issues.rst>`__, section 3). The second proves the
 routed netlist equal to the synthesized one register by register. The first
-step took about four minutes for each variant at 20 lanes on an unloaded
-machine, in the run before version 1.1.
+step took 45 s for ``lq_eq_ffe`` and 47 s for ``lq_eq_dfe`` at 20 lanes, on
+the loaded machine.
 
 The netlist test is ``traffic_random`` of the top-level harness, run on the
 synthesized netlist against the model. In the reset test every flop starts
@@ -568,20 +561,15 @@ synthesis estimates, because the full-size block is not laid out.
 =============  =========  =========  ===========  ==============
 Variant        Cells      Registers  Area (um2)   Setup slack
 =============  =========  =========  ===========  ==============
-``lq_eq_ffe``  432,492    16,303     63,241.2     41 ps
-``lq_eq_dfe``  491,550    24,445     71,432.9     13 ps
+``lq_eq_ffe``  432,576    16,303     63,266.8     9 ps
+``lq_eq_dfe``  491,649    24,445     71,464.2     21 ps
 =============  =========  =========  ===========  ==============
 
-The h1 offsets now travel with the coefficient set from ``lq_coef`` to the
-DFE, in place of h1 and a second rounding in ``lq_dfe``. Against the RTL
-before that change, ``lq_eq_dfe`` has 273 more cells, 178 more registers and
-72 um2 more area. The offsets take 48 bits where h1 took 11, in the pending
-and active sets, in the set register at F1 and in the three DFE stages that
-carry them. ``lq_eq_ffe`` carries the field as zeros, which synthesis
-removes.
-
 Synthesis spends the clock's spare time on area, so the small margin does not
-mark a slow path. In both variants the latest path runs from a registered
-copy of the recoded coefficient set (``ffe_copy_one_i2`` in ``lq_eq_ffe``,
-``ffe_copy_enable_i2`` in ``lq_eq_dfe``) to ``ffe_z_f1``, away from the DFE
-and the offsets.
+mark a slow path. By the estimate of synthesis, a build for speed would leave
+some 962 ps (``lq_eq_ffe``) and 948 ps (``lq_eq_dfe``) to spare. In
+``lq_eq_ffe`` the latest path runs from a registered copy of the recoded
+coefficient set (``ffe_copy_enable_i2``) to ``ffe_z_f1``, and in
+``lq_eq_dfe`` from the APB write data (``pwdata``) to the amplitude
+accumulator of the calibration (``ampl_acc``). Both lie away from the DFE and
+the h1 offsets.
