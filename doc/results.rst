@@ -487,7 +487,7 @@ shipped block (``syn/lq_eq.sdc``). The netlist is synthesized for the ASAP7 RVT
 cells at the slow corner and taken through the OpenROAD flow scripts to a
 routed and filled layout. The core is filled to 50 %, and the die is square
 (164.9 um for ``lq_eq_ffe`` and 175.2 um for ``lq_eq_dfe``). The tools behind
-each step are given in `Lorca-EQ tool flow <../tools/README.rst>`__.
+each step are given in `Lorca tool flow <../tools/README.rst>`__.
 
 7.1 Constraints
 ---------------
