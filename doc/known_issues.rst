@@ -73,12 +73,6 @@ are left as they are in this release.
   synchronizer in simulation, not by a proof. The synchronizer is
   proved on its own, register by register. Recovery and removal at the clear
   pins are timed by the sign-off analysis of the layout at both corners.
-* Continuous integration (``.ci/run``) does not fit a two-core machine. It
-  used 4 h 30 min of CPU time and took 56 minutes on six cores. On two cores
-  an earlier, smaller run was still running after 93 minutes, against an aim
-  of 90 and a limit of 120. The mutant builds, which the compiler cache cannot
-  reuse because Verilator renumbers its temporaries after any one-line change,
-  the builds of the second simulator and the proofs take most of the time.
 * ``timing_track_long`` is the longest top-level test. On a heavily loaded
   machine it can still reach the wall-clock limit of 1,800 s, which fails the
   run without a finding.

@@ -242,15 +242,12 @@ second chain. `make test` runs seed 1 of ffe20 and dfe20 on the coverage
 builds, one test per process, and `make coverage` takes those runs, so no
 test runs twice.
 
-`.ci/run` from a fresh clone of the current code took 55 min 47 s on six
-cores of the eight-core development machine (`taskset -c 2-7`), with 1879
-passed, 0 failed, and used 4 h 30 min of CPU time. It was not timed on all
-eight cores. On two cores (`taskset -c 0,1`) a run of an earlier commit,
-before the Lorca-TIC proofs and checkers, was still running after 93 minutes,
-with `make test` alone at 62 minutes and `make formal` at 27. By its CPU time
-the current suite needs well over two hours on two cores, above the 90-minute
-aim and the 120-minute limit of continuous integration, so it does not fit a
-two-core machine (known issue).
+`.ci/run` from a fresh clone, with an empty `HOME`, took 63 min 25 s on two
+cores (`taskset -c 0,1`), with `make test` at 26 minutes and `make mutants`
+at 35, and 21 min 11 s on all eight cores of the development machine while
+other jobs ran. Both runs ended with 1922 passed, 0 failed, and used about
+1 h 57 min of CPU time. They were made on the RTL of this release before the
+timing bias assertions were added to the sequencer's bound checker.
 
 ## Documents
 
