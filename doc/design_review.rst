@@ -203,15 +203,16 @@ datasheet that now holds it. The tests named are those of `Verification
        pin, while Known issues, section 3, states that each output of
        ``lq_reset_sync`` reaches the clear pins from a flip-flop through one
        inverter.
-     - Open. The sentence of the design document is to name the inverter.
+     - The sentence of `Design <design.rst>`__, section 7, names the
+       inverter.
      - None needed.
    * - B4
      - medium
      - Results, section 7, gives the clock as 3012 ps and the layout figures
        of the RTL with two reset synchronizers, while the block is now
        constrained to 3011 ps and has one synchronizer.
-     - Open. The results document is to give the constraint and the figures
-       of a layout run on the current RTL.
+     - `Results <results.rst>`__, section 7, gives the 3011 ps constraint
+       and the figures of a layout run on the current RTL.
      - ``make pnr``.
 
 2. Review of adaptation, timing recovery, monitor and sequencer
