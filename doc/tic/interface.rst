@@ -395,8 +395,9 @@ counts, lock
 
 ``rst_n`` asserts asynchronously and is released through a two-flop
 synchronizer, so the block leaves reset at the second rising edge of ``clk``
-after ``rst_n`` rises. The register file and the engine leave reset on the
-same edge.
+after ``rst_n`` rises. If ``rst_n`` rises too close to an edge for the first
+flip-flop to take it, the release can come one edge later. In either case the
+register file and the engine leave reset on the same edge.
 
 Writing 1 to ``CTRL.SOFT_RESET`` in cycle c places the engine in reset from
 cycle c + 1. Writing 0 in cycle c releases it at the end of cycle c + 2, so
