@@ -307,7 +307,7 @@ bind lq_timing lq_timing_sva u_timing_sva (
     .cfg_timing_bias   (cfg_timing_bias),
     .ing_cal_ampl      (ing_cal_ampl),
     .ing_cal_ampl_valid(ing_cal_ampl_valid),
-    .tim_bias_on       (tim_bias_on),
+    .ctl_bias_en       (ctl_bias_en),
     .tim_bias          (tim_bias)
 );
 

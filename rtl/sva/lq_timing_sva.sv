@@ -19,7 +19,7 @@ module lq_timing_sva (
     input logic [11:0] cfg_timing_bias,
     input logic [ 8:0] ing_cal_ampl,
     input logic        ing_cal_ampl_valid,
-    input logic        tim_bias_on,
+    input logic        ctl_bias_en,
     input logic [13:0] tim_bias
 );
 
@@ -138,17 +138,21 @@ module lq_timing_sva (
   // ---------------------------------------------------------------------------
   // Detector bias
   // ---------------------------------------------------------------------------
-  // floor(B x M / 128), with M at 128 before the first amplitude, and 0
-  // while the sequencer holds the bias off
+  // floor(B x M / 128), with M at 128 before the first amplitude, while the
+  // sequencer lets the bias act or it points toward code 64, and 0 otherwise
   logic signed [11:0] bias_register;
   logic signed [13:0] bias_seen;
+  logic               bias_toward_mid;
+  logic               bias_acts;
   int                 bias_scale;
   int                 bias_expected;
 
-  assign bias_register = cfg_timing_bias;
-  assign bias_seen     = tim_bias;
-  assign bias_scale    = ing_cal_ampl_valid ? int'(ing_cal_ampl) : 128;
-  assign bias_expected = tim_bias_on ? (int'(bias_register) * bias_scale) >>> 7 : 0;
+  assign bias_register   = cfg_timing_bias;
+  assign bias_seen       = tim_bias;
+  assign bias_scale      = ing_cal_ampl_valid ? int'(ing_cal_ampl) : 128;
+  assign bias_toward_mid = bias_register < 0 ? phase_code > 7'd64 : phase_code < 7'd64;
+  assign bias_acts       = ctl_bias_en || bias_toward_mid;
+  assign bias_expected   = bias_acts ? (int'(bias_register) * bias_scale) >>> 7 : 0;
 
   a_bias_scaled :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) int'(bias_seen) == bias_expected)
@@ -159,7 +163,7 @@ module lq_timing_sva (
         bias_expected,
         bias_register,
         bias_scale,
-        tim_bias_on
+        bias_acts
     );
 
 endmodule
