@@ -247,8 +247,8 @@ cores (`taskset -c 0,1`), with `make test` at 26 minutes and `make mutants`
 at 35, and 21 min 11 s on all eight cores of the development machine while
 other jobs ran. Both runs ended with 1922 passed, 0 failed, and used about
 1 h 57 min of CPU time. They were made before the timing bias assertions
-were added to the sequencer's bound checker. With them, a run on eight cores
-took 21 min 2 s and ended with 1922 passed, 0 failed.
+were added to the bound checkers. With them, a run on eight cores took
+24 min 1 s and ended with 1922 passed, 0 failed.
 
 ## Documents
 
