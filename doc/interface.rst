@@ -745,9 +745,9 @@ the bias acts only in a cycle in which it points toward code 64: B > 0 with
 ``phase_code`` as held in cycle t + D + 1. The detector is decision directed
 and pulls in only a few codes while the eye is still unequalized, and a bias
 that points away from the cold code can then carry the loop past that range to
-a rail. The equalizer first opens the eye at the unbiased lock point, sooner
-in ``lq_eq_dfe`` because h1 adapts from the start of the FFE step, and the
-bias then moves the lock point by its one to two codes.
+a rail. Where the detector pulls in, the equalizer first opens the eye at the
+unbiased lock point, sooner in ``lq_eq_dfe`` because h1 adapts from the start
+of the FFE step, and the bias then moves the lock point by one to three codes.
 
 With B at 0 the lock point is where the first pre-cursor and post-cursor of
 the channel are equal, which no FFE or DFE tap changes, so the loop does not

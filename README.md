@@ -47,10 +47,10 @@ the main tap, the PRBS checker skips a word that left the port while `EN` was
 0, and the rounded h1 offsets travel with the active set from the
 coefficient unit to the DFE. The timing bias acts in full from part-way
 through the FFE step of the sequencer, and before that only while it points
-toward code 64, so that bring-up from the reset values locks on pulses whose
-lock point lies about 10 codes from the middle of the range. One reset
-synchronizer releases the register file and the datapath on the same edge,
-and every block is constrained to 3011 ps. Every figure below was measured
+toward code 64, so that bring-up from the reset values locks on the two pulse
+tests, whose lock point lies about 10 codes from the middle of the range. One
+reset synchronizer releases the register file and the datapath on the same
+edge, and every block is constrained to 3011 ps. Every figure below was measured
 on this RTL. No known issue corrupts data or hangs the block.
 
 ### Features
@@ -273,7 +273,7 @@ make target that measured it and the lane count.
 | Top-level tests, 160 lanes, seeds 1 and 2            | `make test-full`              | 257 passed, 0 failed, model self-check included                      |
 | Top-level tests in the second simulator, 20 lanes    | `make test`                   | 83 and 85 passed, 0 failed                                           |
 | FFE, DFE, adaptation and reset synchronizer unit testbenches | `make test`, `make test-full` | all pass at 20 lanes (DFE also at 8) and at 160 lanes |
-| Bring-up on pulses with the lock point 10 codes from 64 | `make test`, `make test-full` | both pulses lock on both variants at 20 and 160 lanes, no rail (`lq_eq_ffe` code 75 to 76, `lq_eq_dfe` code 52 on the pre-cursor pulse) |
+| Bring-up on the two pulse tests, lock point about 10 codes from 64 | `make test`, `make test-full` | both pulses lock on both variants at 20 and 160 lanes, no rail (`lq_eq_ffe` code 75 to 76, `lq_eq_dfe` code 52 on the pre-cursor pulse) |
 | Latency `lq_eq_ffe` with P-symbol tail (limit 10)    | `make test`                   | 6 cycles (5 per word on gapped streams)                              |
 | Latency `lq_eq_dfe` with P-symbol tail (limit 16)    | `make test`                   | 9 cycles (8 per word on gapped streams)                              |
 | Proofs at 8 and 20 lanes                             | `make formal`                 | 22 of 22 equalizer tasks pass (DFE prefix, commits, tags and h1 offsets, adaptation tokens and commits, sequencer bound, restart and timing bias, APB) |
