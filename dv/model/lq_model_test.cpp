@@ -1576,7 +1576,6 @@ struct BiasBench {
     return biased.model.sequencer().step() == step;
   }
 
-  // Cycle of the port word that completes count words from cycle first on
   // Both models out of reset with signal, short steps, and slow gains that
   // keep the phase off the rails, where the integral can hold
   void prepare(uint32_t seed, uint32_t timing_length, uint32_t ffe_length) {
@@ -1606,6 +1605,7 @@ struct BiasBench {
     return biased.model.sequencer().step() == kSeqTiming;
   }
 
+  // Cycle of the port word that completes count words from cycle first on
   uint64_t word_at(uint64_t first, uint32_t count) const {
     for (uint64_t t : words)
       if (t >= first && --count == 0) return t;
