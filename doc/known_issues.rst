@@ -42,9 +42,12 @@ are left as they are in this release.
   and software that runs the loop by itself must keep the sequencer's order
   (levels and timing first, then the FFE) or clear ``TIMING_BIAS`` until the
   FFE has adapted. Where the eye at code 64 is more closed than in the pulse
-  tests (for example with an echo of 0.35 in place of 0.3), bring-up can end
-  at a rail or one UI from the lock point whatever ``TIMING_BIAS`` is, and so
-  can the pre-cursor pulse test on ``lq_eq_ffe`` with ``TIMING_BIAS`` at 0.
+  tests (for example with an echo of 0.35 in place of 0.3), bring-up can fail
+  whatever ``TIMING_BIAS`` is, and so can the pre-cursor pulse test on
+  ``lq_eq_ffe`` with ``TIMING_BIAS`` at 0: it can end at a rail, one UI from
+  the lock point, or with both rail bits of ``TIMING_STATUS`` at 0 and the eye
+  still closed, near the lock point or away from it, so a clear
+  ``TIMING_STATUS`` with the sequencer in TRACK is no sign of lock.
   Software that knows the lock point of its channel can write it to
   ``PHASE_CODE`` during the OFFSET step.
 * The reset ``TIMING_BIAS`` was chosen on the four channels of the channel
